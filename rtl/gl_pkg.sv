@@ -337,7 +337,7 @@ package gl_pkg;
   endfunction
 
   function automatic logic size_aligned(logic [2:0] offset, gl_size_e size);
-    unique case (size)
+    case (size)
       SizeB:   return 1'b1;
       SizeH:   return offset[0] == 1'b0;
       SizeW:   return offset[1:0] == 2'b00;
@@ -350,7 +350,7 @@ package gl_pkg;
                                                 gl_size_e size, logic sign);
     logic [WordW-1:0] shifted;
     shifted = word >> {offset, 3'b000};
-    unique case (size)
+    case (size)
       SizeB:   return {{56{sign & shifted[7]}}, shifted[7:0]};
       SizeH:   return {{48{sign & shifted[15]}}, shifted[15:0]};
       SizeW:   return {{32{sign & shifted[31]}}, shifted[31:0]};
@@ -360,7 +360,7 @@ package gl_pkg;
 
   // a store mask is one naturally aligned group of 1, 2, 4 or 8 bytes
   function automatic logic st_mask_aligned(logic [7:0] mask);
-    unique case (mask)
+    case (mask)
       8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80,
       8'h03, 8'h0c, 8'h30, 8'hc0, 8'h0f, 8'hf0, 8'hff: return 1'b1;
       default: return 1'b0;

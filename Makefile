@@ -1,0 +1,84 @@
+BUILDS := gl_l1d_large gl_l1d_small
+OUT    := build
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+RUMUR     ?= rumur
+CC        ?= cc
+
+MODELS        := $(wildcard model/*.m)
+MODEL_TIMEOUT ?= 300
+
+.PHONY: all ci lint test elab model clean format-check $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+
+all: ci
+
+# Every target runs even when an earlier one fails, and ci fails if any did.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -k lint || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory -k elab || status=1; \
+	exit $$status
+
+# LINT
+# Each build is linted twice by each tool: as simulated, with the assertions,
+# and as synthesized, with the macro black boxes.
+# Waiver -Wno-SYNCASYNCNET in the simulation pass only: Verilator counts the
+# reset in `disable iff` of an assertion that uses |=> or $stable as a
+# synchronous use. The synthesis pass keeps the warning for the RTL itself.
+# Waivers in rtl/gl_lint.vlt carry their reasons there.
+lint: $(BUILDS:%=lint-%)
+
+$(BUILDS:%=lint-%): lint-%:
+	$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET rtl/gl_lint.vlt -f rtl/$*.f --top-module $*
+	$(VERILATOR) --lint-only -Wall -DSYNTHESIS rtl/gl_lint.vlt syn/gl_fakeram_bb.sv -f rtl/$*.f \
+	  --top-module $*
+	$(SLANG) -q -Wextra -Werror -f rtl/$*.f --top $*
+	$(SLANG) -q -Wextra -Werror -DSYNTHESIS syn/gl_fakeram_bb.sv -f rtl/$*.f --top $*
+
+# TESTS
+test:
+	dv/run_tests.sh
+
+# ELABORATION
+elab: $(BUILDS:%=elab-%)
+
+$(BUILDS:%=elab-%): elab-%:
+	mkdir -p $(OUT)/elab
+	$(YOSYS) -q -l $(OUT)/elab/$*.log \
+	  -p 'read_slang --no-proc -f rtl/$*.f syn/gl_fakeram_bb.sv --top $*; script syn/elab.ys' \
+	  > /dev/null 2>&1 || { grep -v '/\$$[0-9]' $(OUT)/elab/$*.log | tail -n 40; exit 1; }
+	@echo "elab $*: no undriven bit, latch, combinational loop or multiple driver"
+
+# PROTOCOL MODELS
+# A model that runs past MODEL_TIMEOUT seconds fails, because it has to be cut down.
+model: $(MODELS:model/%.m=$(OUT)/model/%.pass)
+
+$(OUT)/model/%.pass: model/%.m
+	mkdir -p $(OUT)/model
+	$(RUMUR) --threads 2 --output $(OUT)/model/$*.c $<
+	$(CC) -O2 -mcx16 -o $(OUT)/model/$* $(OUT)/model/$*.c -lpthread
+	@rm -f $@
+	@timeout $(MODEL_TIMEOUT) $(OUT)/model/$* > $(OUT)/model/$*.log 2>&1; \
+	status=$$?; tail -n 15 $(OUT)/model/$*.log; echo; \
+	if [ $$status -eq 124 ]; then \
+	  echo "model $*: ran past $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(OUT)/model/$*.log; then \
+	  echo "model $*: failed, exit status $$status"; exit 1; fi
+	@touch $@
+
+# FORMAT
+VERIBLE_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
+  --named_port_indentation=indent --named_parameter_indentation=indent \
+  --port_declarations_alignment=align
+
+format-check:
+	@status=0; for file in rtl/*.sv dv/*/*.sv; do \
+	  verible-verilog-format $(VERIBLE_FLAGS) --verify $$file > /dev/null 2>&1 \
+	    || { echo "$$file is not formatted"; status=1; }; \
+	done; exit $$status
+
+clean:
+	rm -rf $(OUT)
