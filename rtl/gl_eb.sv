@@ -22,7 +22,6 @@ module gl_eb #(
   logic skid_valid_q;
   logic skid_valid_d;
   T     skid_data_q;
-  logic ready_q;  // low in reset so that no transfer is taken
 
   logic in_fire;
   logic out_free;
@@ -56,11 +55,9 @@ module gl_eb #(
     if (!rst_ni) begin
       main_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
     end else begin
       main_valid_q <= main_valid_d;
       skid_valid_q <= skid_valid_d;
-      ready_q      <= 1'b1;
     end
   end
 
@@ -72,7 +69,7 @@ module gl_eb #(
 
   assign valid_o = main_valid_q;
   assign data_o  = main_data_q;
-  assign stop_o  = skid_valid_q | ~ready_q;
+  assign stop_o  = skid_valid_q | ~rst_ni;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -26,12 +26,11 @@ module gl_fifo #(
   logic [  PtrW-1:0] wr_ptr_q;
   logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
-  logic              ready_q;  // low in reset so that no transfer is taken
 
   logic              push;
   logic              pop;
 
-  assign stop_o = (count_q == Full) | ~ready_q;
+  assign stop_o = (count_q == Full) | ~rst_ni;
   assign valid_o = (count_q != '0);
   assign count_o = count_q;
 
@@ -44,9 +43,7 @@ module gl_fifo #(
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
-      ready_q  <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
       if (push) wr_ptr_q <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;
       if (pop) rd_ptr_q <= (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
       if (push && !pop) count_q <= count_q + 1'b1;
