@@ -1,0 +1,460 @@
+Fabric protocol
+===============
+
+The cache talks to one home over a directory MOESI protocol of our own. The
+home keeps, for every line, the set of caches that hold it and which of them
+owns it, and it serializes the transactions on a line. A cache asks the home
+for a line or for write permission on REQ, the home snoops the other holders on
+SNP, and the answers come back on RSP and DAT. The cache never talks to another
+cache directly. Data always passes through the home.
+
+The rules below bind three parties: the cache RTL, the home model in our
+testbench and the home node block that will follow. Where a rule is the home's,
+it is marked as a home obligation (H1 to H10) so that tests can name it.
+
+Links and flits
+---------------
+
+The port has six links in four channel classes. Every link carries ``valid``
+and a flit, and a credit wire runs back from its receiver. The flit types are
+in ``gl_pkg``.
+
+========== ========= ====================== =====================================
+link       direction flit type              messages
+========== ========= ====================== =====================================
+REQ        out       ``gl_req_flit_t``      ReadShared, ReadUnique, Upgrade,
+                                            WriteBack, WriteClean, Evict
+SNP        in        ``gl_snp_flit_t``      SnpShared, SnpUnique, SnpInvalid
+RSP out    out       ``gl_rsp_out_flit_t``  SnpResp, CompAck
+RSP in     in        ``gl_rsp_in_flit_t``   Comp, WbGo, WbStale
+DAT out    out       ``gl_dat_out_flit_t``  WbData, SnpData
+DAT in     in        ``gl_dat_in_flit_t``   CompData
+========== ========= ====================== =====================================
+
+A transaction of the cache is named by ``txn``, which is ``{victim, index}``.
+With ``victim`` low, ``index`` is the MSHR that sent the read or upgrade. With
+``victim`` high, it is the victim buffer entry of a WriteBack or WriteClean.
+A snoop is named by the home's ``snp_id``, which the cache returns unchanged.
+
+REQ (``gl_req_flit_t``)
+
+============= ===== =============================================================
+field         bits  meaning
+============= ===== =============================================================
+``op``        3     ``gl_req_op_e``
+``txn``       5     MSHR or victim buffer entry; zero for Evict
+``line``      50    PA[55:6]
+``crit_beat`` 1     beat the home sends first; reads only, zero otherwise
+============= ===== =============================================================
+
+SNP (``gl_snp_flit_t``)
+
+============= ===== =============================================================
+field         bits  meaning
+============= ===== =============================================================
+``op``        2     ``gl_snp_op_e``
+``snp_id``    6     snoop id, returned in SnpResp and SnpData
+``line``      50    PA[55:6]
+============= ===== =============================================================
+
+RSP out (``gl_rsp_out_flit_t``)
+
+============= ===== =============================================================
+field         bits  meaning
+============= ===== =============================================================
+``op``        1     SnpResp or CompAck
+``id``        6     ``snp_id`` of a SnpResp; ``txn`` of a CompAck, zero-extended
+``state``     3     final state after a snoop: I, S or O; zero for CompAck
+``data``      1     SnpData follows (two beats on DAT out)
+============= ===== =============================================================
+
+RSP in (``gl_rsp_in_flit_t``)
+
+============= ===== =============================================================
+field         bits  meaning
+============= ===== =============================================================
+``op``        2     Comp (upgrade granted), WbGo (send the data), WbStale (no
+                    data wanted)
+``txn``       5     MSHR of the upgrade, or victim buffer entry
+============= ===== =============================================================
+
+DAT out (``gl_dat_out_flit_t``)
+
+============= ===== =============================================================
+field         bits  meaning
+============= ===== =============================================================
+``op``        1     WbData or SnpData
+``id``        6     ``txn`` of the WbGo for WbData, ``snp_id`` for SnpData
+``beat``      1     which half of the line
+``data``      256   line bytes 32 x ``beat`` up
+============= ===== =============================================================
+
+DAT in (``gl_dat_in_flit_t``)
+
+============= ===== =============================================================
+field         bits  meaning
+============= ===== =============================================================
+``txn``       5     MSHR that sent the read or converted upgrade
+``grant``     3     S, E or M; equal in both beats
+``beat``      1     which half of the line; the requested beat comes first
+``error``     1     the home could not read the line; equal in both beats
+``data``      256   line bytes 32 x ``beat`` up
+============= ===== =============================================================
+
+The package holds every field the protocol needs, so we ask for no change to
+``gl_pkg``.
+
+Credits and link handshake
+--------------------------
+
+A sender spends one credit per flit and sends nothing without one. The receiver
+advertises its depth once the link is up, one credit a cycle, and then returns
+one credit for every entry that leaves its buffer. While the link is down,
+arriving flits are dropped and no credit is returned.
+
+============ ======================= ============================================
+link         receiver                credits
+============ ======================= ============================================
+REQ          home                    the home's choice, at least enough for 0.8
+                                     flits a cycle (H9)
+SNP          cache                   ``Cfg.SnpInDepth``
+RSP out      home                    the home's choice
+RSP in       cache                   ``Cfg.RspInDepth``
+DAT out      home                    the home's choice
+DAT in       cache                   ``Cfg.DatInDepth``
+============ ======================= ============================================
+
+The link is brought up by ``link_req_o`` from the cache and ``link_ack_i`` from
+the home.
+
+#. After reset the cache holds ``link_req_o`` low until it has sampled
+   ``link_ack_i`` low, then raises it.
+#. The home raises ``link_ack_i`` when it is ready to take this cache's
+   traffic.
+#. With both high, each receiver advertises its credits. The cache sends no REQ
+   flit before its first REQ credit, so nothing leaves before ``link_ack_i``
+   rises.
+
+A reset of the cache drops ``link_req_o`` at once. The home then ends every
+open transaction of this cache, removes it as holder of every line (it reports
+every line for which that loses dirty data), discards the cache's flits in its
+buffers and in flight, clears its credits for the cache and only then drops
+``link_ack_i`` (H10). The cache comes out of reset with every line in I, so no
+stale state survives on either side. A core request in the first cycle after
+reset is accepted and, if it misses, waits until the link is up.
+
+Cache states
+------------
+
+Every line in a way is in one of the five stable states.
+
+===== ========== ========== ======= ================================================
+state loads hit  stores hit dirty   leaves by
+===== ========== ========== ======= ================================================
+I     no         no         no      a read (ReadShared) or store (ReadUnique)
+S     yes        no         no      Evict, or a snoop
+E     yes        yes (to M) no      Evict, or a snoop
+O     yes        no         yes     WriteBack through the victim buffer, or a snoop
+M     yes        yes        yes     WriteBack through the victim buffer, or a snoop
+===== ========== ========== ======= ================================================
+
+A line is in a transient condition while one of these is open for it. At most
+one MSHR and one fill or victim buffer entry exist for a line.
+
+============== ============================ ==========================================
+condition      where                        ends with
+============== ============================ ==========================================
+read wait      MSHR (ReadShared or          CompData, both beats
+               ReadUnique), line I
+upgrade wait   MSHR (Upgrade), line in S    Comp and the state pipe's write of M,
+               or O                         or a snoop that removes the line
+converted      MSHR (Upgrade), line I       CompData, both beats
+install wait   fill buffer, granted state   the install, which writes the state last
+victim         victim buffer (WriteBack),   WbGo and the WbData sent, or WbStale
+               line I
+clean pin      victim buffer (WriteClean),  WbGo and the WbData sent, or WbStale
+               line M or O in its way
+owing          way in O or I                the SnpData read out into a snoop data
+                                            buffer
+============== ============================ ==========================================
+
+A victim or clean pin entry that a snoop has hit is stale. A stale entry sends
+no data and waits only for WbStale.
+
+Cache transitions
+-----------------
+
+Core side. The table gives what the cache does for an access in each
+condition. A store here is the store buffer's drain of one entry.
+
+================= ============== ================ ================== ===============
+condition         load           store, AMO, LR   victim, CBO flush  CBO clean
+                                                  or inval
+================= ============== ================ ================== ===============
+I                 ReadShared     ReadUnique       no action          no action
+S                 hit            Upgrade          Evict, to I        no action
+E                 hit            hit, a store     Evict, to I        no action
+                                 makes M
+O                 hit            Upgrade          WriteBack, to I    WriteClean
+M                 hit            hit              WriteBack, to I    WriteClean
+read wait         target         target           never chosen       waits
+upgrade wait      hit            target           never chosen       waits
+converted         target         target           never chosen       waits
+install wait      RETRY          waits            never chosen       waits
+victim            RETRY          waits            never chosen       waits
+clean pin         hit            hit in M, waits  never chosen       waits
+                                 in O
+owing, O          hit            Upgrade          never chosen       waits
+owing, I          ReadShared     ReadUnique       never chosen       no action
+================= ============== ================ ================== ===============
+
+Snoops. The answer depends only on the line's condition at the cache. The
+final state goes in SnpResp, and "data" means SnpResp has the data flag set and
+SnpData follows on DAT out.
+
+================= ===================== ===================== =====================
+condition         SnpShared             SnpUnique             SnpInvalid
+================= ===================== ===================== =====================
+I, read wait,     I                     I                     I
+converted, stale
+entry
+S                 S                     I                     I
+E                 S                     I                     I
+O                 O, data               I, data               I
+M                 O, data               I, data               I
+upgrade wait in S S, upgrade stays      I, converted          I, converted
+upgrade wait in O O, data, upgrade      I, data, converted    I, converted
+                  stays
+install wait      as the stable row of  as the stable row of  I, the install
+                  the granted state     the granted state     writes nothing
+victim            I, data, entry stale  I, data, entry stale  I, entry stale
+clean pin in M    O, data, entry stays  I, data, entry stale  I, entry stale
+clean pin in O    O, data, entry stays  I, data, entry stale  I, entry stale
+owing             protocol error        protocol error        protocol error
+hold window open  waits in the snoop    waits                 waits
+on the line       wait slot
+================= ===================== ===================== =====================
+
+SnpInvalid drops dirty data without sending it. The home sends it to an O
+owner only when another holder upgrades, and that holder's copy is the same
+data and becomes M. SnpInvalid never meets M in a correct home, because M has
+no other holder that could upgrade, but the table still defines the answer. Every snoop gets exactly one SnpResp. Data for it comes
+from a snoop data buffer, or from the victim or fill buffer entry itself, so the
+response never waits behind WbData. A snoop that hits a victim answers with the
+victim's data and leaves the entry stale.
+
+Responses. The cache finds the MSHR or victim buffer entry by ``txn``. An
+arriving flit that the entry does not expect is a protocol error.
+
+=============== ================== ============== ================= ============ ============
+condition       CompData           CompData with  Comp              WbGo         WbStale
+                                   error
+=============== ================== ============== ================= ============ ============
+read wait,      fill buffer with   targets get    error             error        error
+ReadShared      S or E; CompAck    ERROR; CompAck
+read wait,      fill buffer with   as above       error             error        error
+ReadUnique      E or M; CompAck
+converted       fill buffer with   as above       error             error        error
+                E or M; CompAck
+upgrade wait    error              error          write M, then     error        error
+                                                  CompAck
+victim          error              error          error             WbData from  error
+                                                                    the entry;
+                                                                    entry frees
+clean pin       error              error          error             WbData from  error
+                                                                    the way, M
+                                                                    to E or O to
+                                                                    S; entry
+                                                                    frees
+stale entry     error              error          error             error        entry frees
+no entry        error              error          error             error        error
+=============== ================== ============== ================= ============ ============
+
+A CompData that grants M to a ReadShared, or S to a ReadUnique or converted
+upgrade, is an error too. CompAck for CompData leaves when both beats have
+arrived, before the install, and the fill buffer entry answers snoops until the
+install has written the state. CompAck for Comp leaves only after the state
+pipe has written M, because nothing else holds the grant for a snoop to see.
+
+An error is handled the same way wherever it is found: the flit is dropped, the
+sticky protocol error bit is set and an assertion fires in simulation. The
+cache then carries on. A CompData with its error flag set is not a protocol
+error: its load and atomic targets get ERROR, store buffer entries for the line
+are dropped with a sticky error and its address, nothing is installed and
+CompAck is still sent.
+
+Cache ordering rules
+--------------------
+
+* Reads and upgrades go on REQ before Evicts, except that a read whose line
+  matches a queued Evict waits until that Evict has been sent. The home would
+  otherwise take the read while it still lists the cache as holder, and the
+  late Evict would then drop a live holder.
+* A line with an open Upgrade is never chosen as a victim, nor taken by a CBO
+  or the flush walker, until Comp has been written or a snoop has removed it.
+  Otherwise Comp grants M to a way that no longer holds the data.
+* No read, upgrade or CBO is sent for a line that has a victim, clean pin or
+  fill buffer entry. A load that finds a victim or fill entry gets RETRY, and a
+  store that needs an upgrade waits.
+* A way that owes snoop data is never a victim and cannot be written. In O it
+  still serves loads. In I it is invalid for loads, and a new miss on the line
+  may go out, since the home holds that read until the data has arrived.
+* A snoop on a line in a hold window or under a store lock waits in the snoop
+  wait slot, and no new lock or window opens while any snoop waits. An SC with a
+  valid reservation is the exception: it takes its lock on the held line even
+  while the snoop waits, writes, and closes the window. Without it the SC waits
+  for the snoop, the snoop waits for the window, and neither moves.
+* Snoops to different lines may be answered in any order.
+
+Home obligations
+----------------
+
+The home keeps, per line, a directory entry with a holder state per cache
+(none, shared, owner) and a busy flag. An owner holds the line in E, M or O.
+The home cannot tell E from M, and after a WriteClean its owner may be clean.
+
+* H1. Transactions on one line are serialized. A line is busy from accepting a
+  read or upgrade until its CompAck, and from accepting a WriteBack or
+  WriteClean that gets WbGo until its WbData. WbStale does not make it busy.
+* H2. The home sends no snoop for a line to a cache whose own transaction on
+  that line is open. A snoop that finds an MSHR for its line is therefore for an
+  earlier transaction.
+* H3. Requests from one cache for one line are taken in arrival order, and an
+  Evict waits while its line is busy like any other request. The Evict is then
+  applied after the snoop answers of the busy transaction, so a holder that
+  answered S and then evicted is not listed again. A busy line never holds up a
+  request for another line, so the home parks waiting requests, Evicts
+  included, and keeps taking flits from REQ.
+* H4. Evict has no reply. An Evict from a cache that is not a holder is
+  ignored.
+* H5. The home always sinks RSP and DAT flits. SnpData may arrive before its
+  SnpResp, and the home keeps it until the response is in.
+* H6. The home never has two snoops open for one line at one cache. A snoop is
+  complete when its SnpResp and, if flagged, both beats of its SnpData have
+  arrived.
+* H7. Grants, given when every snoop of the transaction is complete:
+
+  ============================ ================================== ===============================
+  request                      snoops                             answer
+  ============================ ================================== ===============================
+  ReadShared                   SnpShared to the owner, if any     S with the owner's data if it
+                                                                  kept O; otherwise from memory,
+                                                                  E if no other holder is left,
+                                                                  else S
+  ReadUnique                   SnpUnique to the owner, SnpInvalid M with the owner's data if it
+                               to every sharer                    passed it, else E from memory
+  Upgrade from a holder        SnpInvalid to every other holder   Comp, which grants M
+  Upgrade from a non-holder    as ReadUnique                      as ReadUnique, on CompData
+  WriteBack, WriteClean        none                               WbGo if the sender is the
+                                                                  owner, else WbStale
+  Evict                        none                               none, the sender is removed
+  ============================ ================================== ===============================
+
+* H8. Data that an owner passed with SnpResp I (from its way or its victim
+  buffer) is written to memory unless the requester takes it in M. This covers
+  a ReadShared whose SnpShared hit a dirty victim. WbData is written to memory.
+  After a WriteBack the sender is removed, and after a WriteClean it stays
+  owner.
+* H9. The home advertises at least as many REQ credits as its own loop needs
+  for 0.8 flits a cycle.
+* H10. When ``link_req_o`` falls, the home ends the cache's transactions, drops
+  it as holder of every line and reports lost dirty data, discards its flits and
+  clears its credits, then drops ``link_ack_i``.
+
+A CompData with the error flag is sent only for data read from memory, and it
+grants nothing: the requester is not recorded as holder. Data passed by an
+owner is never answered with an error.
+
+Races
+-----
+
+These cases are where two transactions meet on one line. Each is settled by
+the tables above. We list them because each is a directed test.
+
+* Upgrade from O meets SnpShared. The cache answers O with data, and the
+  upgrade stays. The home later sees a holder and answers Comp.
+* Upgrade from O or S meets SnpUnique or SnpInvalid. The cache answers I (with
+  data from O under SnpUnique) and the MSHR becomes a read-unique. The home
+  later sees a non-holder and answers with CompData, M if the new owner passed
+  dirty data.
+* WriteBack meets a snoop. The victim answers I, with data unless SnpInvalid,
+  and turns stale. The home no longer lists the cache as owner and answers the
+  WriteBack with WbStale.
+* WriteClean meets a snoop. SnpShared leaves the line in O and the entry live,
+  so WbGo later reads the way and turns O into S. SnpUnique or SnpInvalid
+  removes the line and makes the entry stale, and the home answers WbStale.
+* A store meets a WriteClean after WbGo. Once WbGo has read the way, the line
+  is E (from M) and may be written again while the WbData is still on DAT out.
+  Memory then holds older data than the line, which is correct because the line
+  is M again.
+* Evict meets a snoop. The home snoops a cache whose Evict is still in flight.
+  The line is already I, so the cache answers I without data, and the home
+  ignores the Evict when it arrives.
+* A snoop meets a fill. The fill buffer entry answers for its granted state,
+  and the install writes the state the snoop left (nothing if I). Data owed
+  from the entry is read out of the entry itself, and the install waits until
+  it has gone.
+* A snoop owes data and no snoop data buffer is free. The cache answers at
+  once and marks the way as owing. Under SnpShared the line stays O, which no
+  store can write, so the owed data cannot change. The home holds the line busy
+  until the data arrives, so no later request of any cache on the line is
+  answered before it.
+
+Model findings
+--------------
+
+The message-level Murphi model in ``model/`` checks these rules with no error
+found. Each rule it depends on has a switch at the top of the model. With one
+switch turned off, the model finds the failure given in the table, at three
+caches and one line and again at the committed size. Every row is a directed
+test for the testbench under the name given.
+
+================================ ================== ===================================================
+test                             switch             failure found with the rule taken out
+================================ ================== ===================================================
+``evict_then_read_same_line``    ``EvictFirst``     A read overtakes the queued Evict of its line. The
+                                                    home takes a read from a cache it still lists as
+                                                    holder. Granting it would let the late Evict drop
+                                                    a live holder.
+``upgrade_line_not_victim``      ``UpgradePin``     The line, left in S by another cache's SnpShared,
+                                                    is evicted while its Upgrade waits behind the busy
+                                                    line. Comp then arrives for a line in I.
+``sc_with_snoop_waiting``        ``ScPastSnoop``    LR, the SC issued, a SnpShared parked on the held
+                                                    line. The SC waits for the snoop and the snoop for
+                                                    the window: deadlock.
+``comp_then_snoop_before_m``     ``AckAfterWrite``  An upgrade from S sends CompAck on Comp and writes
+                                                    M later. A SnpInvalid has already dropped the O
+                                                    owner's data, the next SnpUnique finds S and
+                                                    answers I without data, and the dirty data is
+                                                    lost.
+``snoop_then_evict_same_line``   ``EvictWaitsBusy`` The home applies an Evict on a busy line. The
+                                                    cache answers SnpShared with S and evicts, the
+                                                    Evict lands before the SnpResp, and the SnpResp
+                                                    lists the cache again. Its next read comes from a
+                                                    listed holder.
+``readshared_hits_victim``       ``PassedToMemory`` A SnpShared for a ReadShared hits a dirty victim,
+                                                    and the home keeps the passed data out of memory.
+                                                    The requester gets E with stale data.
+``snoop_hits_fill_buffer``       ``SnoopFill``      Snoops look only at the ways. A fill of E waiting
+                                                    install answers a SnpUnique with I, and the home
+                                                    drops a cache that still holds the line.
+``snoop_converts_upgrade``       ``ConvertUpgrade`` A snoop removes a line with an open Upgrade and the
+                                                    MSHR still waits for Comp. The home answers the
+                                                    non-holder with CompData, which the MSHR cannot
+                                                    take.
+``writeclean_meets_snpunique``   ``StaleCleanPin``  A SnpUnique takes a line with an open WriteClean
+                                                    and the entry stays live. WbStale then arrives for
+                                                    a live entry.
+================================ ================== ===================================================
+
+One counterexample came from the complete rule set, on the model's own data
+check. A line written after the WbGo of its WriteClean is newer than the
+WbData still in flight. The protocol is right here (the line is M again), and
+the check now accepts an older WbData for a WriteClean. It is the directed test
+``writeclean_then_store``.
+
+The races listed above are directed tests too: ``upgrade_from_o_snpshared``,
+``upgrade_from_o_snpunique``, ``writeback_meets_snoop``,
+``writeclean_meets_snpshared``, ``evict_in_flight_snoop``,
+``snoop_owes_data_in_o`` and ``snoop_owes_data_in_i``, with
+``snpdata_before_snpresp`` and ``compdata_error`` for the home side.
