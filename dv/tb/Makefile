@@ -1,0 +1,50 @@
+REPO       := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD      ?= $(REPO)/build/dv_tb
+BUILD_NAME ?= large
+SEED       ?= 1
+ARGS       ?=
+FLIST      ?= $(REPO)/rtl/gl_l1d_$(BUILD_NAME).f
+JOBS       ?= 2
+
+TB_SRCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_pkg.sv gl_tb_core.sv gl_tb_home.sv gl_tb_top.sv)
+REF_SRCS := $(REPO)/dv/ref/gl_ref.c
+RTL_SRCS := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f)
+
+DEFINES_large :=
+DEFINES_small := +define+GL_SMALL
+
+SIM := $(BUILD)/$(BUILD_NAME)/Vgl_tb_top
+
+# Warnings do not stop this build, because make lint checks the RTL on its own.
+VFLAGS := --binary --timing --assert -j $(JOBS) --top-module gl_tb_top \
+          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+          -CFLAGS -O1 -CFLAGS -I$(REPO)/dv/ref
+
+.PHONY: build run equiv clean
+
+build: $(SIM)
+
+$(SIM): $(TB_SRCS) $(REF_SRCS) $(RTL_SRCS)
+	@test -f $(FLIST) || { echo "missing file list $(FLIST)"; exit 1; }
+	mkdir -p $(BUILD)/$(BUILD_NAME)
+	cd $(REPO) && verilator $(VFLAGS) $(DEFINES_$(BUILD_NAME)) \
+	  -Mdir $(BUILD)/$(BUILD_NAME)/obj -o $(SIM) \
+	  -f $(FLIST) $(TB_SRCS) $(REF_SRCS) > $(BUILD)/$(BUILD_NAME)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$(BUILD_NAME)/build.log; exit 1; }
+
+# every register starts from a random value drawn from the seed
+run: $(SIM)
+	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS)
+
+# transfer equivalence: the response stream per port must not depend on bubbles
+equiv: $(SIM)
+	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS) \
+	  +trace=$(BUILD)/$(BUILD_NAME)/equiv_smooth_$(SEED).txt
+	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS) \
+	  +core_bubble_pct=30 +rsp_stop_pct=30 +home_bubble_pct=30 +evn_stop_pct=50 \
+	  +trace=$(BUILD)/$(BUILD_NAME)/equiv_bubbles_$(SEED).txt
+	cmp $(BUILD)/$(BUILD_NAME)/equiv_smooth_$(SEED).txt $(BUILD)/$(BUILD_NAME)/equiv_bubbles_$(SEED).txt
+	@echo "transfer equivalence holds for seed $(SEED)"
+
+clean:
+	rm -rf $(BUILD)

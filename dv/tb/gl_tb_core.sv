@@ -1,0 +1,548 @@
+// Core model: load queue with re-issue and kills, TLB beats and the load response sinks.
+module gl_tb_core
+  import gl_pkg::*;
+  import gl_tb_pkg::*;
+#(
+  parameter gl_cfg_t     Cfg      = GlCfgLarge,
+  parameter int unsigned NumPipes = Cfg.NumLdPipes
+) (
+  input logic clk_i,
+  input logic dut_rst_ni,
+
+  output logic        [NumPipes-1:0] ld_req_valid_o,
+  output gl_ld_req_t  [NumPipes-1:0] ld_req_o,
+  input  logic        [NumPipes-1:0] ld_req_stop_i,
+  output logic        [NumPipes-1:0] ld_pa_valid_o,
+  output gl_ld_pa_t   [NumPipes-1:0] ld_pa_o,
+  input  logic        [NumPipes-1:0] ld_pa_stop_i,
+  input  logic        [NumPipes-1:0] ld_rsp_valid_i,
+  input  gl_ld_rsp_t  [NumPipes-1:0] ld_rsp_i,
+  output logic        [NumPipes-1:0] ld_rsp_stop_o,
+  output logic                       ld_kill_valid_o,
+  output gl_ld_kill_t                ld_kill_o
+);
+
+  // LOAD QUEUE ENTRY
+  typedef enum int {
+    LdFree,
+    LdWait,     // allocated, waiting to be (re)issued
+    LdOffered,
+    LdFlight
+  } ld_state_e;
+
+  class gl_tb_load;
+    ld_state_e                   state;
+    int                          id;
+    longint unsigned             seq;
+    int                          port;
+    logic            [LineW-1:0] line;
+    logic            [      2:0] offset;
+    logic            [      2:0] word;
+    gl_size_e                    size;
+    bit                          sign;
+    bit                          cancel;  // this attempt's PA beat is a cancel
+    int unsigned                 pa_delay;  // extra cycles before the PA beat
+    int                          kill_after;  // kill this many cycles after transfer, -1 never
+    int unsigned                 rsp_hold;  // cycles the core stops responses after transfer
+    bit                          kill_younger;
+    longint unsigned             ready;
+    longint unsigned             transfer;
+    int unsigned                 attempts;
+  endclass
+
+  class gl_tb_pa;
+    gl_tb_load                  load;
+    bit                         cancel;
+    logic            [PpnW-1:0] ppn;
+    longint unsigned            ready;
+  endclass
+
+  // SETTINGS
+  longint unsigned seed;
+  int unsigned num_loads;
+  int unsigned kill_pct;
+  int unsigned cancel_pct;
+  int unsigned late_pct;
+  int unsigned misalign_pct;
+  int unsigned bubble_pct;
+  int unsigned rsp_stop_pct;
+  int unsigned retry_delay;
+  int unsigned stall_pct;  // chance per cycle of a long response stall
+  string trace_file;
+
+  // STATE
+  gl_tb_rng plan_rng;  // load program, independent of timing
+  gl_tb_rng time_rng;  // bubbles, stops and kills
+  gl_tb_load lq[1 << LdIdW];
+  gl_tb_load offer[NumPipes];
+  bit pa_offered[NumPipes];
+  gl_tb_pa pa_q[NumPipes][$];
+  int unsigned tail;  // next id, with wrap bit
+  longint unsigned next_seq;
+  int unsigned in_queue;
+  bit was_reset;
+  bit kill_drove;
+  gl_ld_kill_t kill_sent;
+  int unsigned stall_left;
+  string results[longint unsigned];
+
+  // STATISTICS
+  longint unsigned issued;
+  longint unsigned answered;
+  longint unsigned retries;
+  longint unsigned errors_seen;
+  longint unsigned kills;
+  longint unsigned killed_loads;
+  longint unsigned cancels;
+  longint unsigned last_progress;
+  longint unsigned first_rsp_cycle;
+  longint unsigned last_rsp_cycle;
+  longint unsigned latency_hist[16];
+
+  // CONTROLS FROM THE TOP
+  bit traffic;
+  bit reset_load_ready;  // a load waits to go in the first cycle after reset
+  logic [LineW-1:0] pool[$];  // lines the random program draws from
+  logic [LineW-1:0] stream_base;
+  int unsigned stream_lines;  // distinct lines of the streaming program, 0 for none
+  bit squash;  // pairs of loads to one new line, the first one killed
+  bit warm_pool;  // the first loads touch every pool line once, in order
+  bit sweep;  // kill sweep episodes, one at a time
+  longint unsigned hold_until;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("loads=%d", num_loads)) num_loads = 2000;
+    if (!$value$plusargs("kill_pct=%d", kill_pct)) kill_pct = 0;
+    if (!$value$plusargs("cancel_pct=%d", cancel_pct)) cancel_pct = 0;
+    if (!$value$plusargs("late_pct=%d", late_pct)) late_pct = 0;
+    if (!$value$plusargs("misalign_pct=%d", misalign_pct)) misalign_pct = 0;
+    if (!$value$plusargs("core_bubble_pct=%d", bubble_pct)) bubble_pct = 0;
+    if (!$value$plusargs("rsp_stop_pct=%d", rsp_stop_pct)) rsp_stop_pct = 0;
+    if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = 0;
+    if (!$value$plusargs("trace=%s", trace_file)) trace_file = "";
+    retry_delay = 4;
+    plan_rng = new(seed, 2);
+    time_rng = new(seed, 3);
+    for (int i = 0; i < (1 << LdIdW); i++) begin
+      lq[i] = new;
+      lq[i].state = LdFree;
+      lq[i].id = i;
+    end
+    for (int p = 0; p < NumPipes; p++) begin
+      offer[p] = null;
+      pa_offered[p] = 1'b0;
+    end
+    tail = 0;
+    next_seq = 0;
+    traffic = 1'b0;
+    stream_lines = 0;
+    squash = 1'b0;
+    warm_pool = 1'b0;
+    sweep = 1'b0;
+    ld_req_valid_o = '0;
+    ld_req_o = '0;
+    ld_pa_valid_o = '0;
+    ld_pa_o = '0;
+    ld_rsp_stop_o = '0;
+    ld_kill_valid_o = 1'b0;
+    ld_kill_o = '0;
+  end
+
+  // LOAD PROGRAM
+  function automatic int unsigned in_flight();
+    int unsigned count = 0;
+    for (int i = 0; i < (1 << LdIdW); i++) if (lq[i].state != LdFree) count++;
+    return count;
+  endfunction
+
+  // oldest live id, to keep the window within half the id space
+  function automatic bit window_open();
+    int unsigned oldest_distance = 0;
+    for (int i = 0; i < (1 << LdIdW); i++) begin
+      if (lq[i].state != LdFree) begin
+        int unsigned distance = (tail - i) % (1 << LdIdW);
+        if (distance > oldest_distance) oldest_distance = distance;
+      end
+    end
+    return oldest_distance < LqSize - 1;
+  endfunction
+
+  // every live id and the candidate lie within 64 consecutive positions ending at the tail
+  function automatic bit window_holds(int unsigned candidate);
+    int unsigned reach = (tail - candidate) % (1 << LdIdW);
+    for (int i = 0; i < (1 << LdIdW); i++) begin
+      if (lq[i].state != LdFree && (tail - i) % (1 << LdIdW) > reach)
+        reach = (tail - i) % (1 << LdIdW);
+    end
+    return reach <= LqSize;
+  endfunction
+
+  function automatic void plan(gl_tb_load load);
+    int unsigned roll;
+    load.seq = next_seq;
+    next_seq++;
+    if (squash) load.line = stream_base + LineW'((load.seq / 2) % stream_lines);
+    else if (stream_lines != 0) load.line = stream_base + LineW'(load.seq % stream_lines);
+    else if (warm_pool && load.seq < pool.size()) load.line = pool[load.seq];
+    else load.line = pool[plan_rng.below(pool.size())];
+    load.size   = gl_size_e'(plan_rng.below(4));
+    load.sign   = plan_rng.chance(50);
+    load.word   = 3'(plan_rng.below(8));
+    load.offset = 3'(plan_rng.below(8));
+    if (!plan_rng.chance(misalign_pct)) begin
+      case (load.size)
+        SizeH:   load.offset[0] = 1'b0;
+        SizeW:   load.offset[1:0] = 2'b00;
+        SizeD:   load.offset = 3'b000;
+        default: ;
+      endcase
+    end
+    load.port = (NumPipes == 1) ? 0 : int'(plan_rng.below(NumPipes));
+    load.cancel = plan_rng.chance(cancel_pct);
+    roll = plan_rng.below(100);
+    load.pa_delay = (roll < late_pct) ? 1 + plan_rng.below(5) : 0;
+    load.kill_after = -1;
+    load.kill_younger = 1'b0;
+    load.rsp_hold = 0;
+    if (plan_rng.chance(kill_pct)) begin
+      // mostly the first few cycles, where the pipe stages are, then the miss window
+      load.kill_after   = plan_rng.chance(60) ? int'(plan_rng.below(8)) : int'(plan_rng.below(80));
+      load.kill_younger = plan_rng.chance(40);
+    end
+    // Kill sweep, after the pool is warm. Each episode is a leader that hits and may hold
+    // its response, so the pipe backs up, and a target right behind it on the same port. The
+    // target hits or misses, takes its PA beat on time or late and is killed 0 to 15 cycles
+    // after its transfer, which places the kill in every stage, the response buffer and the
+    // MSHR.
+    if (sweep && load.seq >= pool.size()) begin
+      longint unsigned step = load.seq - pool.size();
+      longint unsigned episode = step / 2;
+      load.port = int'(episode % NumPipes);
+      load.cancel = 1'b0;
+      load.kill_after = -1;
+      load.pa_delay = 0;
+      load.rsp_hold = 0;
+      if (step % 2 == 0) begin
+        load.line = pool[episode%pool.size()];
+        load.rsp_hold = (episode / NumPipes % 2 == 1) ? 8 : 0;
+      end else begin
+        if (episode / NumPipes / 2 % 2 == 1) load.line = stream_base + LineW'(episode);
+        else load.line = pool[(episode+1)%pool.size()];
+        load.pa_delay = int'(episode / NumPipes / 4 % 4);
+        load.kill_after = int'(episode / NumPipes / 16 % 16);
+        load.kill_younger = (episode / NumPipes / 256 % 2 == 1);
+      end
+    end
+
+    // squash: the first load of each pair misses and is killed while its read is out
+    if (squash && load.seq % 2 == 0) begin
+      load.kill_after = 4 + int'(plan_rng.below(30));
+      load.kill_younger = 1'b0;
+      load.cancel = 1'b0;
+    end
+    ensure_line(load.line);
+    load.attempts = 0;
+  endfunction
+
+  // a sweep episode starts only when the previous one has left the cache
+  function automatic bit episode_open();
+    if (!sweep || next_seq < pool.size()) return 1'b1;
+    if ((next_seq - pool.size()) % 2 == 1) return 1'b1;
+    return in_flight() == 0;
+  endfunction
+
+  function automatic gl_tb_load allocate();
+    gl_tb_load load = lq[tail];
+    if (load.state != LdFree) return null;
+    plan(load);
+    load.state = LdWait;
+    load.ready = cycle;
+    tail = (tail + 1) % (1 << LdIdW);
+    return load;
+  endfunction
+
+  function automatic gl_ld_req_t request_of(gl_tb_load load);
+    gl_ld_req_t req;
+    req.id   = LdIdW'(load.id);
+    req.va   = {load.line[SetW-1:0], load.word, load.offset};
+    req.vpn  = load.line[SetW+:VpnW];
+    req.size = load.size;
+    req.sign = load.sign;
+    return req;
+  endfunction
+
+  // RESPONSES
+  longint unsigned last_pipe_transfer[NumPipes];
+
+  function automatic bit misaligned(gl_tb_load load);
+    return !size_aligned(load.offset, load.size);
+  endfunction
+
+  function automatic void on_response(int port, gl_ld_rsp_t rsp);
+    gl_tb_load load = lq[rsp.id];
+    int bad;
+    bad = gl_ref_ld_rsp(port, int'(rsp.id), int'(rsp.status), 64'(rsp.data), 64'(cycle));
+    if (bad == 0) last_progress = cycle;
+    tb_note(2, $sformatf(
+            "core: port %0d load id %0d line %h status %0d data %h",
+            port,
+            rsp.id,
+            load.line,
+            int'(rsp.status),
+            rsp.data
+            ));
+    if (load.state != LdFlight) return;
+    if (rsp.status == LdRetry || (rsp.status == LdError && misaligned(load))) begin
+      if (load.transfer < last_pipe_transfer[port])
+        tb_error($sformatf(
+                 "port %0d: RETRY or misaligned ERROR for load id %0d overtook a later request's",
+                 port,
+                 load.id
+                 ));
+      last_pipe_transfer[port] = load.transfer;
+    end
+    if (rsp.status == LdRetry) begin
+      retries++;
+      load.state = LdWait;
+      load.ready = cycle + 1 + time_rng.below(retry_delay);
+      if (load.attempts > 5000)
+        tb_error($sformatf("load id %0d retried %0d times", load.id, load.attempts));
+      return;
+    end
+    if (rsp.status == LdError) errors_seen++;
+    if (rsp.status == LdOk) check_copy_live(load.line, load.id);
+    answered++;
+    if (load.attempts == 1 && rsp.status == LdOk) begin
+      longint unsigned latency = cycle - load.transfer;
+      latency_hist[latency>15?15 : latency]++;
+    end
+    if (first_rsp_cycle == 0) first_rsp_cycle = cycle;
+    last_rsp_cycle = cycle;
+    results[load.seq] = $sformatf(
+        "%0d %0d %0d %016h",
+        load.seq,
+        load.port,
+        int'(rsp.status),
+        (rsp.status == LdOk) ? rsp.data : 64'h0
+    );
+    load.state = LdFree;
+  endfunction
+
+  // KILLS
+  function automatic void kill_now(gl_tb_load target);
+    kill_drove = 1'b1;
+    kill_sent.id = LdIdW'(target.id);
+    kill_sent.younger = target.kill_younger;
+    kills++;
+  endfunction
+
+  function automatic void apply_kill(gl_ld_kill_t kill);
+    gl_ref_ld_kill(int'(kill.id), int'(kill.younger), 64'(cycle));
+    for (int i = 0; i < (1 << LdIdW); i++) begin
+      gl_tb_load load = lq[i];
+      if (load.state != LdFlight && load.state != LdWait) continue;
+      if (i == int'(kill.id) || (kill.younger && ld_younger(LdIdW'(i), kill.id))) begin
+        load.state = LdFree;
+        killed_loads++;
+        tb_note(2, $sformatf("core: load id %0d killed", i));
+      end
+    end
+  endfunction
+
+  function automatic void drop_all();
+    gl_ref_ld_reset(64'(cycle));
+    for (int i = 0; i < (1 << LdIdW); i++) lq[i].state = LdFree;
+    for (int p = 0; p < NumPipes; p++) begin
+      offer[p] = null;
+      pa_offered[p] = 1'b0;
+      pa_q[p].delete();
+      last_pipe_transfer[p] = 0;
+    end
+  endfunction
+
+  function automatic bit done();
+    return in_flight() == 0;
+  endfunction
+
+  always @(posedge clk_i) step();
+
+  task automatic step();
+    gl_tb_load target;
+
+    // CACHE IN RESET
+    if (!dut_rst_ni) begin
+      if (!was_reset) drop_all();
+      was_reset = 1'b1;
+      ld_pa_valid_o   <= '0;
+      ld_kill_valid_o <= 1'b0;
+      kill_drove = 1'b0;
+      // a request waits at every port for the first cycle after reset
+      for (int p = 0; p < NumPipes; p++) begin
+        if (offer[p] == null && reset_load_ready && traffic) begin
+          gl_tb_load load = allocate();
+          if (load != null) begin
+            in_queue++;
+            load.port = p;
+            load.kill_after = -1;
+            load.cancel = 1'b0;
+            load.state = LdOffered;
+            load.attempts++;
+            offer[p] = load;
+          end
+        end
+        ld_req_valid_o[p] <= offer[p] != null;
+        if (offer[p] != null) ld_req_o[p] <= request_of(offer[p]);
+      end
+      return;
+    end
+    was_reset = 1'b0;
+
+    // TRANSFERS OF THIS CYCLE
+    // A request that transfers in the kill's cycle is covered by it, and a covered response
+    // must not transfer in that cycle, so requests go first, then the kill, then responses.
+    for (int p = 0; p < NumPipes; p++) begin
+      if (ld_req_valid_o[p] && !ld_req_stop_i[p]) begin
+        gl_tb_load load = offer[p];
+        gl_tb_pa   pa = new;
+        load.state = LdFlight;
+        load.transfer = cycle;
+        issued++;
+        gl_ref_ld_issue(p, load.id, 64'(load.line), int'({load.word, load.offset}), int'(load.size),
+                        int'(load.sign), int'(load.cancel), 64'(cycle));
+        pa.load = load;
+        pa.cancel = load.cancel;
+        pa.ppn = load.line[LineW-1:SetW];
+        pa.ready = cycle + 1 + 64'(load.pa_delay);
+        if (load.rsp_hold != 0) hold_until = cycle + 64'(load.rsp_hold);
+        pa_q[p].push_back(pa);
+        offer[p] = null;
+      end
+      if (ld_pa_valid_o[p] && !ld_pa_stop_i[p]) begin
+        gl_tb_pa pa = pa_q[p].pop_front();
+        pa_offered[p] = 1'b0;
+        if (pa.cancel) begin
+          cancels++;
+          // the TLB refills and the load goes again with a good PA
+          if (pa.load.state == LdFlight) begin
+            pa.load.state  = LdWait;
+            pa.load.cancel = 1'b0;
+            pa.load.ready  = cycle + 2;
+          end
+        end
+      end
+    end
+
+    if (kill_drove) apply_kill(kill_sent);
+    kill_drove = 1'b0;
+    for (int p = 0; p < NumPipes; p++) begin
+      if (ld_rsp_valid_i[p] && !ld_rsp_stop_o[p]) on_response(p, ld_rsp_i[p]);
+    end
+
+    // KILLS: one a cycle
+    ld_kill_valid_o <= 1'b0;
+    target = null;
+    for (int i = 0; i < (1 << LdIdW); i++) begin
+      gl_tb_load load = lq[i];
+      if (load.state == LdFlight && load.kill_after >= 0 &&
+          cycle + 1 >= load.transfer + 64'(load.kill_after)) begin
+        target = load;
+        break;
+      end
+    end
+    if (target != null) begin
+      kill_now(target);
+      target.kill_after = -1;
+      ld_kill_valid_o <= 1'b1;
+      ld_kill_o <= kill_sent;
+    end else if (kill_pct != 0 && time_rng.chance(2)) begin
+      // a request still at the door is covered only if it transfers in the kill's cycle
+      int unsigned p = time_rng.below(NumPipes);
+      if (offer[p] != null) begin
+        kill_drove = 1'b1;
+        kill_sent.id = LdIdW'(offer[p].id);
+        kill_sent.younger = time_rng.chance(50);
+        kills++;
+        ld_kill_valid_o <= 1'b1;
+        ld_kill_o <= kill_sent;
+      end
+    end else if (kill_pct != 0 && time_rng.chance(1)) begin
+      // an id behind the tail that is not in flight: ignored, or with younger set it still
+      // removes every younger load in flight, and it stays within the window of live ids
+      int unsigned stray = (tail + (1 << LdIdW) - 1 - time_rng.below(LqSize / 2)) % (1 << LdIdW);
+      bit at_door = 1'b0;
+      for (int p = 0; p < NumPipes; p++)
+      if (offer[p] != null && offer[p].id == int'(stray)) at_door = 1'b1;
+      if (lq[stray].state == LdFree && !at_door && window_holds(stray)) begin
+        kill_drove = 1'b1;
+        kill_sent.id = LdIdW'(stray);
+        kill_sent.younger = time_rng.chance(30);
+        kills++;
+        ld_kill_valid_o <= 1'b1;
+        ld_kill_o <= kill_sent;
+      end
+    end
+
+    // NEW REQUESTS
+    for (int p = 0; p < NumPipes; p++) begin
+      if (offer[p] != null) continue;
+      ld_req_valid_o[p] <= 1'b0;
+      if (time_rng.chance(bubble_pct)) continue;
+      begin
+        gl_tb_load pick = null;
+        for (int i = 0; i < (1 << LdIdW); i++) begin
+          if (lq[i].state == LdWait && lq[i].port == p && lq[i].ready <= cycle + 1) begin
+            if (pick == null || lq[i].seq < pick.seq) pick = lq[i];
+          end
+        end
+        // Loads drawn for another port wait there, so every port can start one a cycle.
+        for (int draw = 0; draw < 4 && pick == null; draw++) begin
+          gl_tb_load fresh;
+          if (!(traffic && in_queue < num_loads && window_open() && lq[tail].state == LdFree &&
+                episode_open()))
+            break;
+          in_queue++;
+          fresh = allocate();
+          if (fresh.port == p) pick = fresh;
+        end
+        if (pick != null) begin
+          pick.state = LdOffered;
+          pick.attempts++;
+          offer[p] = pick;
+          ld_req_valid_o[p] <= 1'b1;
+          ld_req_o[p] <= request_of(pick);
+        end
+      end
+    end
+
+    // PA BEATS, in request order per port
+    for (int p = 0; p < NumPipes; p++) begin
+      if (pa_offered[p]) continue;
+      ld_pa_valid_o[p] <= 1'b0;
+      if (pa_q[p].size() == 0 || pa_q[p][0].ready > cycle + 1) continue;
+      if (time_rng.chance(bubble_pct)) continue;
+      pa_offered[p] = 1'b1;
+      ld_pa_valid_o[p] <= 1'b1;
+      ld_pa_o[p].cancel <= pa_q[p][0].cancel;
+      ld_pa_o[p].ppn <= pa_q[p][0].ppn;
+    end
+
+    // RESPONSE BACKPRESSURE
+    if (stall_left != 0) stall_left--;
+    else if (time_rng.chance(stall_pct)) stall_left = 5 + time_rng.below(20);
+    for (int p = 0; p < NumPipes; p++)
+      ld_rsp_stop_o[p] <= (stall_left != 0) || (cycle + 1 <= hold_until) || time_rng.chance(
+          rsp_stop_pct
+      );
+  endtask
+
+  // response stream per port in program order, for transfer equivalence
+  function automatic void write_trace();
+    int fd;
+    if (trace_file == "") return;
+    fd = $fopen(trace_file, "w");
+    foreach (results[seq]) $fdisplay(fd, "%s", results[seq]);
+    $fclose(fd);
+  endfunction
+
+endmodule

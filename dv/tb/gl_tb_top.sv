@@ -1,0 +1,637 @@
+// Top-level testbench of the L1 data cache with core, home and peer models.
+module gl_tb_top
+  import gl_pkg::*;
+  import gl_tb_pkg::*;
+;
+
+`ifdef GL_SMALL
+  `define GL_DUT gl_l1d_small
+  localparam gl_cfg_t Cfg = GlCfgSmall;
+  localparam string BuildName = "small";
+`else
+  `define GL_DUT gl_l1d_large
+  localparam gl_cfg_t Cfg = GlCfgLarge;
+  localparam string BuildName = "large";
+`endif
+  localparam int unsigned NumPipes = Cfg.NumLdPipes;
+  localparam real StreamLoop = 43.0;  // fill latency plus the three cycles of the MSHR loop
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n = 1'b1;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+  always @(negedge clk) cycle++;
+
+  // CORE CHANNELS
+  logic             [NumPipes-1:0] ld_req_valid;
+  gl_ld_req_t       [NumPipes-1:0] ld_req;
+  logic             [NumPipes-1:0] ld_req_stop;
+  logic             [NumPipes-1:0] ld_pa_valid;
+  gl_ld_pa_t        [NumPipes-1:0] ld_pa;
+  logic             [NumPipes-1:0] ld_pa_stop;
+  logic             [NumPipes-1:0] ld_rsp_valid;
+  gl_ld_rsp_t       [NumPipes-1:0] ld_rsp;
+  logic             [NumPipes-1:0] ld_rsp_stop;
+  logic                            ld_kill_valid;
+  gl_ld_kill_t                     ld_kill;
+  logic                            st_valid;
+  gl_st_req_t                      st;
+  logic                            st_stop;
+  logic                            amo_req_valid;
+  gl_amo_req_t                     amo_req;
+  logic                            amo_req_stop;
+  logic                            amo_rsp_valid;
+  gl_amo_rsp_t                     amo_rsp;
+  logic                            amo_rsp_stop;
+  logic                            reg_req_valid;
+  gl_reg_req_t                     reg_req;
+  logic                            reg_req_stop;
+  logic                            reg_rsp_valid;
+  gl_reg_rsp_t                     reg_rsp;
+  logic                            reg_rsp_stop;
+  logic                            evn_valid;
+  gl_evn_t                         evn;
+  logic                            evn_stop;
+  logic                            sb_empty;
+  logic                            err_irq;
+
+  // FABRIC
+  logic                            link_req;
+  logic                            link_ack;
+  logic                            req_valid;
+  gl_req_flit_t                    req_flit;
+  logic                            req_credit;
+  logic                            snp_valid;
+  gl_snp_flit_t                    snp_flit;
+  logic                            snp_credit;
+  logic                            rsp_out_valid;
+  gl_rsp_out_flit_t                rsp_out_flit;
+  logic                            rsp_out_credit;
+  logic                            rsp_in_valid;
+  gl_rsp_in_flit_t                 rsp_in_flit;
+  logic                            rsp_in_credit;
+  logic                            dat_out_valid;
+  gl_dat_out_flit_t                dat_out_flit;
+  logic                            dat_out_credit;
+  logic                            dat_in_valid;
+  gl_dat_in_flit_t                 dat_in_flit;
+  logic                            dat_in_credit;
+
+  // CACHE UNDER TEST
+  `GL_DUT u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .ld_req_valid_i  (ld_req_valid),
+    .ld_req_i        (ld_req),
+    .ld_req_stop_o   (ld_req_stop),
+    .ld_pa_valid_i   (ld_pa_valid),
+    .ld_pa_i         (ld_pa),
+    .ld_pa_stop_o    (ld_pa_stop),
+    .ld_rsp_valid_o  (ld_rsp_valid),
+    .ld_rsp_o        (ld_rsp),
+    .ld_rsp_stop_i   (ld_rsp_stop),
+    .ld_kill_valid_i (ld_kill_valid),
+    .ld_kill_i       (ld_kill),
+    .st_valid_i      (st_valid),
+    .st_i            (st),
+    .st_stop_o       (st_stop),
+    .amo_req_valid_i (amo_req_valid),
+    .amo_req_i       (amo_req),
+    .amo_req_stop_o  (amo_req_stop),
+    .amo_rsp_valid_o (amo_rsp_valid),
+    .amo_rsp_o       (amo_rsp),
+    .amo_rsp_stop_i  (amo_rsp_stop),
+    .reg_req_valid_i (reg_req_valid),
+    .reg_req_i       (reg_req),
+    .reg_req_stop_o  (reg_req_stop),
+    .reg_rsp_valid_o (reg_rsp_valid),
+    .reg_rsp_o       (reg_rsp),
+    .reg_rsp_stop_i  (reg_rsp_stop),
+    .evn_valid_o     (evn_valid),
+    .evn_o           (evn),
+    .evn_stop_i      (evn_stop),
+    .sb_empty_o      (sb_empty),
+    .err_irq_o       (err_irq),
+    .link_req_o      (link_req),
+    .link_ack_i      (link_ack),
+    .req_valid_o     (req_valid),
+    .req_flit_o      (req_flit),
+    .req_credit_i    (req_credit),
+    .snp_valid_i     (snp_valid),
+    .snp_flit_i      (snp_flit),
+    .snp_credit_o    (snp_credit),
+    .rsp_out_valid_o (rsp_out_valid),
+    .rsp_out_flit_o  (rsp_out_flit),
+    .rsp_out_credit_i(rsp_out_credit),
+    .rsp_in_valid_i  (rsp_in_valid),
+    .rsp_in_flit_i   (rsp_in_flit),
+    .rsp_in_credit_o (rsp_in_credit),
+    .dat_out_valid_o (dat_out_valid),
+    .dat_out_flit_o  (dat_out_flit),
+    .dat_out_credit_i(dat_out_credit),
+    .dat_in_valid_i  (dat_in_valid),
+    .dat_in_flit_i   (dat_in_flit),
+    .dat_in_credit_o (dat_in_credit)
+  );
+
+  // MODELS
+  logic peer_traffic;
+
+  gl_tb_core #(
+    .Cfg(Cfg)
+  ) u_core (
+    .clk_i          (clk),
+    .dut_rst_ni     (rst_n),
+    .ld_req_valid_o (ld_req_valid),
+    .ld_req_o       (ld_req),
+    .ld_req_stop_i  (ld_req_stop),
+    .ld_pa_valid_o  (ld_pa_valid),
+    .ld_pa_o        (ld_pa),
+    .ld_pa_stop_i   (ld_pa_stop),
+    .ld_rsp_valid_i (ld_rsp_valid),
+    .ld_rsp_i       (ld_rsp),
+    .ld_rsp_stop_o  (ld_rsp_stop),
+    .ld_kill_valid_o(ld_kill_valid),
+    .ld_kill_o      (ld_kill)
+  );
+
+  gl_tb_home #(
+    .Cfg(Cfg)
+  ) u_home (
+    .clk_i           (clk),
+    .dut_rst_ni      (rst_n),
+    .traffic_i       (peer_traffic),
+    .link_req_i      (link_req),
+    .link_ack_o      (link_ack),
+    .req_valid_i     (req_valid),
+    .req_flit_i      (req_flit),
+    .req_credit_o    (req_credit),
+    .snp_valid_o     (snp_valid),
+    .snp_flit_o      (snp_flit),
+    .snp_credit_i    (snp_credit),
+    .rsp_out_valid_i (rsp_out_valid),
+    .rsp_out_flit_i  (rsp_out_flit),
+    .rsp_out_credit_o(rsp_out_credit),
+    .rsp_in_valid_o  (rsp_in_valid),
+    .rsp_in_flit_o   (rsp_in_flit),
+    .rsp_in_credit_i (rsp_in_credit),
+    .dat_out_valid_i (dat_out_valid),
+    .dat_out_flit_i  (dat_out_flit),
+    .dat_out_credit_o(dat_out_credit),
+    .dat_in_valid_o  (dat_in_valid),
+    .dat_in_flit_o   (dat_in_flit),
+    .dat_in_credit_i (dat_in_credit)
+  );
+
+  // CHANNELS NOT YET DRIVEN
+  // Stores, atomics and registers are not built, so their requests stay idle and the checks
+  // below expect stop asserted on each of them.
+  assign st_valid      = 1'b0;
+  assign st            = '0;
+  assign amo_req_valid = 1'b0;
+  assign amo_req       = '0;
+  assign amo_rsp_stop  = 1'b0;
+  assign reg_req_valid = 1'b0;
+  assign reg_req       = '0;
+  assign reg_rsp_stop  = 1'b0;
+
+  // EVICTION NOTICE SINK
+  int unsigned     evn_stop_pct;
+  longint unsigned notices;
+
+  bit              all_lines_seen;
+  longint unsigned snoop_notices;
+  int unsigned     replace_notices[logic [LineW-1:0]];
+
+  // Notices are counted at the falling edge, ahead of the load responses of the same cycle,
+  // because a response in the notice's own cycle does not come before it.
+  always @(negedge clk) begin
+    if (rst_n && evn_valid && !evn_stop) begin
+      notices++;
+      tb_note(2, $sformatf(
+              "notice line %h cause %0d all %0d", evn.line, int'(evn.cause), evn.all_lines));
+      // An all_lines notice covers only lines that had left, which the ports do not show, so it
+      // counts for no line and the check after it is weaker, never wrong.
+      if (evn.all_lines) begin
+        all_lines_seen = 1'b1;
+      end else begin
+        if (!copies_noticed.exists(evn.line)) copies_noticed[evn.line] = 0;
+        copies_noticed[evn.line]++;
+        if (evn.cause == EvnReplace) begin
+          if (!replace_notices.exists(evn.line)) replace_notices[evn.line] = 0;
+          replace_notices[evn.line]++;
+        end else if (evn.cause == EvnSnoop) begin
+          snoop_notices++;
+        end else begin
+          tb_error($sformatf(
+                   "eviction notice cause %0d for line %h with no CBO or flush-all",
+                   int'(evn.cause),
+                   evn.line
+                   ));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) evn_stop <= ($urandom_range(99) < evn_stop_pct);
+
+  // PORT CHECKS
+  logic       [NumPipes-1:0] rsp_held;
+  gl_ld_rsp_t [NumPipes-1:0] rsp_last;
+  logic                      evn_held;
+  logic                      rst_was_high = 1'b0;
+  gl_evn_t                   evn_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (ld_req_stop != '1 || ld_pa_stop != '1 || !st_stop || !amo_req_stop || !reg_req_stop)
+        tb_error("an inbound core channel is not stopped during reset");
+      if (ld_rsp_valid != '0 || amo_rsp_valid || reg_rsp_valid || evn_valid)
+        tb_error("an outbound core channel is valid during reset");
+      if (link_req || req_valid || rsp_out_valid || dat_out_valid)
+        tb_error("link request or a fabric flit during reset");
+      if (snp_credit || rsp_in_credit || dat_in_credit) tb_error("a credit returned during reset");
+      rsp_held <= '0;
+      evn_held <= 1'b0;
+    end else begin
+      if (!rst_was_high && (ld_req_stop != '0 || ld_pa_stop != '0))
+        tb_error("a load port is stopped in the first cycle after reset");
+      if (!st_stop) tb_error("store channel accepts, but stores are not built");
+      if (!amo_req_stop) tb_error("atomic channel accepts, but atomics are not built");
+      if (!reg_req_stop) tb_error("register channel accepts, but registers are not built");
+      if (amo_rsp_valid || reg_rsp_valid) tb_error("atomic or register response without request");
+
+      // persistence of valid and data until the transfer
+      for (int p = 0; p < NumPipes; p++) begin
+        // a kill may withdraw a response it covers, in the kill's own cycle
+        if (rsp_held[p] && (!ld_rsp_valid[p] || ld_rsp[p] != rsp_last[p]) &&
+            !(ld_kill_valid && (rsp_last[p].id == ld_kill.id ||
+                                (ld_kill.younger && ld_younger(
+                rsp_last[p].id, ld_kill.id
+            )))))
+          tb_error($sformatf("port %0d load response withdrawn or changed before its transfer", p));
+        rsp_held[p] <= ld_rsp_valid[p] && ld_rsp_stop[p];
+        rsp_last[p] <= ld_rsp[p];
+      end
+      if (evn_held && (!evn_valid || evn != evn_last))
+        tb_error("eviction notice withdrawn or changed before its transfer");
+      evn_held <= evn_valid && evn_stop;
+      evn_last <= evn;
+    end
+    rst_was_high <= rst_n;
+  end
+
+  // TEST CONTROL
+  string           test;
+  longint unsigned seed;
+  int unsigned     pool_sets;
+  int unsigned     pool_tags;
+  int unsigned     contend;
+  int unsigned     stream;
+  int unsigned     resets;
+  int unsigned     reset_len;
+  string           reset_when;
+  int unsigned     watchdog;
+  longint unsigned max_cycles;
+  string           measure;
+  int unsigned     min_errors;
+  int unsigned     min_retries;
+  int unsigned     min_kills;
+  int unsigned     min_snoops;
+  int              expect_reads;
+  int unsigned     snoop_bound;
+  int unsigned     starve_period;
+
+  function automatic void build_pool();
+    gl_tb_rng pool_rng = new(seed, 7);
+    int unsigned first_set = pool_rng.below(NumSets);
+    for (int t = 0; t < int'(pool_tags); t++) begin
+      logic [LineW-SetW-1:0] tag = (LineW - SetW)'(pool_rng.next()) | (LineW - SetW)'(1);
+      for (int s = 0; s < int'(pool_sets); s++) begin
+        logic [LineW-1:0] line = {tag, SetW'((first_set + s * 7) % NumSets)};
+        u_core.pool.push_back(line);
+        ensure_line(line);
+      end
+    end
+    for (int i = 0; i < int'(contend) && i < u_core.pool.size(); i++) begin
+      for (int p = 0; p < MaxPeers; p++) u_home.peers[p].pool.push_back(u_core.pool[i]);
+    end
+  endfunction
+
+  function automatic int unsigned reads_waiting();
+    return u_home.reads_waiting();
+  endfunction
+
+  // asserted between edges, released at an edge
+  task automatic reset_cache(int unsigned length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (length) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // A hang is a failure: the run stops when no load is answered for too long.
+  task automatic check_watchdog();
+    if (tb_errors + gl_ref_errors() > 200) begin
+      $display("[tb] stopping after %0d errors", tb_errors + gl_ref_errors());
+      finish_test(1'b0);
+    end
+    if (cycle > u_core.last_progress + watchdog && !u_core.done()) begin
+      tb_error($sformatf(
+               "watchdog: no load answered for %0d cycles, %0d loads in flight;%s",
+               watchdog,
+               u_core.in_flight(),
+               u_home.busy_reason()
+               ));
+      finish_test();
+    end
+    if (cycle > max_cycles) begin
+      tb_error($sformatf("cycle limit %0d reached", max_cycles));
+      finish_test();
+    end
+  endtask
+
+  // a run cut short by its error count does not look for lost loads and messages
+  task automatic finish_test(bit complete = 1'b1);
+    int ref_errors;
+    u_core.write_trace();
+    ref_errors = gl_ref_final(64'(cycle), int'(complete));
+    $display(
+        "[tb] %s build, test %s seed %0d: %0d cycles, %0d loads issued, %0d answered, %0d retries, %0d errors, %0d kills (%0d loads), %0d cancels",
+        BuildName, test, seed, cycle, u_core.issued, u_core.answered, u_core.retries,
+        u_core.errors_seen, u_core.kills, u_core.killed_loads, u_core.cancels);
+    $display(
+        "[tb] home: %0d reads, %0d fills, %0d error fills, %0d snoops, %0d teardowns, %0d lines lost, %0d notices",
+        u_home.dut_reads_seen, u_home.dut_fills, u_home.error_fills, u_home.snoops_sent,
+        u_home.teardowns, u_home.lost_lines, notices);
+    if (u_core.errors_seen < min_errors)
+      tb_error($sformatf(
+               "expected at least %0d ERROR responses, saw %0d", min_errors, u_core.errors_seen));
+    if (u_core.retries < min_retries)
+      tb_error($sformatf(
+               "expected at least %0d RETRY responses, saw %0d", min_retries, u_core.retries));
+    if (u_core.kills < min_kills)
+      tb_error($sformatf("expected at least %0d kills, sent %0d", min_kills, u_core.kills));
+    $display("[tb] longest snoop answer: %0d cycles", u_home.max_snoop_latency);
+    $display("[tb] cache %s", u_home.coverage_text());
+    if (snoop_bound != 0 && u_home.max_snoop_latency > snoop_bound)
+      tb_error($sformatf(
+               "a snoop took %0d cycles to answer, bound %0d", u_home.max_snoop_latency, snoop_bound
+               ));
+    if (expect_reads >= 0 && u_home.dut_reads_seen != longint'(expect_reads))
+      tb_error(
+          $sformatf(
+          "expected %0d reads on REQ, one per line, saw %0d", expect_reads, u_home.dut_reads_seen));
+    if (u_home.snoops_sent < min_snoops)
+      tb_error($sformatf("expected at least %0d snoops, sent %0d", min_snoops, u_home.snoops_sent));
+    if (tb_errors == 0 && ref_errors == 0) begin
+      $display("[tb] PASS");
+      $finish;
+    end else begin
+      $display("[tb] FAIL: %0d testbench errors, %0d reference model errors", tb_errors,
+               ref_errors);
+      $fatal(1, "test failed");
+    end
+    // nothing runs past the end of the test
+    forever @(posedge clk);
+  endtask
+
+  // every replaced line gets exactly one notice, unless a reset or an overflow swallowed some
+  function automatic void check_notices();
+    bool_exact : begin
+      bit exact = !all_lines_seen && u_home.teardowns == 0;
+      foreach (replace_notices[line]) begin
+        int unsigned sent = u_home.evicted.exists(line) ? u_home.evicted[line] : 0;
+        if (replace_notices[line] > sent)
+          tb_error($sformatf(
+                   "%0d replacement notices for line %h, which left %0d times",
+                   replace_notices[line],
+                   line,
+                   sent
+                   ));
+      end
+      if (exact) begin
+        foreach (u_home.evicted[line]) begin
+          int unsigned seen = replace_notices.exists(line) ? replace_notices[line] : 0;
+          if (seen != u_home.evicted[line])
+            tb_error($sformatf(
+                     "line %h left %0d times with %0d replacement notices",
+                     line,
+                     u_home.evicted[line],
+                     seen
+                     ));
+        end
+      end
+      if (snoop_notices > u_home.snoop_leaves)
+        tb_error(
+            $sformatf(
+            "%0d snoop notices for %0d snoops that took a line", snoop_notices, u_home.snoop_leaves
+            ));
+    end
+  endfunction
+
+  // MEASUREMENTS
+  task automatic report_stream();
+    real rate, bound, target;
+    bound  = real'(Cfg.NumMshr) / StreamLoop;
+    target = (NumPipes == 2) ? 0.36 : 0.18;
+    if (u_home.dut_fills < 2 || u_home.last_fill_cycle <= u_home.first_fill_cycle) begin
+      tb_error("streaming: too few fills to measure");
+      return;
+    end
+    rate = real'(u_home.dut_fills - 1) / real'(u_home.last_fill_cycle - u_home.first_fill_cycle);
+    $display("[tb] streaming misses: %0.3f fills per cycle, bound %0d/43 = %0.3f, target %0.2f",
+             rate, Cfg.NumMshr, bound, target);
+    $display(
+        "[tb]   %0d cycles of fills moved for a free DAT in slot, %0d cycles a due beat had no credit",
+        u_home.fills_shifted_cycles, u_home.beats_without_credit);
+    for (int i = 0; i < 64; i++)
+      if (u_home.fill_latency_hist[i] != 0)
+        $display("[tb]   fill latency %0d cycles: %0d fills", i, u_home.fill_latency_hist[i]);
+    if (rate < target) tb_error($sformatf("streaming rate %0.3f below target %0.2f", rate, target));
+  endtask
+
+  function automatic real hit_rate(longint unsigned answered_before, longint unsigned start);
+    return real'(u_core.answered - answered_before) / real'(u_core.last_rsp_cycle - start);
+  endfunction
+
+  task automatic report_hits(longint unsigned answered_before, longint unsigned start);
+    real rate, target;
+    target = (NumPipes == 2) ? 1.7 : 0.95;
+    rate   = hit_rate(answered_before, start);
+    $display("[tb] hits: %0.3f loads per cycle, target %0.2f", rate, target);
+    for (int i = 0; i < 16; i++)
+      if (u_core.latency_hist[i] != 0)
+        $display("[tb]   latency %0d cycles: %0d loads", i, u_core.latency_hist[i]);
+    if (rate < target) tb_error($sformatf("hit rate %0.3f below target %0.2f", rate, target));
+    begin
+      int unsigned most = 0;
+      for (int i = 0; i < 16; i++) if (u_core.latency_hist[i] > u_core.latency_hist[most]) most = i;
+      if (most != 3) tb_error($sformatf("the most common hit latency is %0d cycles, not 3", most));
+    end
+    for (int i = 0; i < 3; i++)
+      if (u_core.latency_hist[i] != 0)
+        tb_error($sformatf("%0d loads answered in %0d cycles", u_core.latency_hist[i], i));
+  endtask
+
+  initial begin
+    longint unsigned answered_before;
+    longint unsigned measure_start;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pool_sets=%d", pool_sets)) pool_sets = 4;
+    if (!$value$plusargs("pool_tags=%d", pool_tags)) pool_tags = 6;
+    if (!$value$plusargs("contend=%d", contend)) contend = 8;
+    if (!$value$plusargs("stream=%d", stream)) stream = 0;
+    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 5;
+    if (!$value$plusargs("reset_when=%s", reset_when)) reset_when = "random";
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 5000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("measure=%s", measure)) measure = "";
+    if (!$value$plusargs("evn_stop_pct=%d", evn_stop_pct)) evn_stop_pct = 0;
+    if (!$value$plusargs("verbose=%d", verbosity)) verbosity = 0;
+    if (!$value$plusargs("min_errors=%d", min_errors)) min_errors = 0;
+    if (!$value$plusargs("min_retries=%d", min_retries)) min_retries = 0;
+    if (!$value$plusargs("min_kills=%d", min_kills)) min_kills = 0;
+    if (!$value$plusargs("min_snoops=%d", min_snoops)) min_snoops = 0;
+    if (!$value$plusargs("expect_reads=%d", expect_reads)) expect_reads = -1;
+    if (!$value$plusargs("snoop_bound=%d", snoop_bound)) snoop_bound = 0;
+    if (!$value$plusargs("starve_period=%d", starve_period)) starve_period = 0;
+    void'($urandom(int'(seed)));
+    gl_ref_init(MaxAgents, int'(verbosity));
+
+    // reset is asserted at time zero, and the models set themselves up before the first edge
+    rst_n = 1'b0;
+    @(negedge clk);
+    peer_traffic = 1'b0;
+    u_core.reset_load_ready = 1'b1;
+    u_core.squash = $test$plusargs("squash");
+    u_core.sweep = $test$plusargs("sweep");
+    u_core.warm_pool = u_core.sweep;
+    build_pool();
+    if (starve_period != 0) begin
+      fork
+        while (starve_period != 0) begin
+          wait_cycles(starve_period);
+          if (starve_period != 0) u_home.starve = !u_home.starve;
+        end
+      join_none
+    end
+    if (stream != 0 || u_core.sweep) begin
+      u_core.stream_base  = {(LineW - SetW)'(64'h5_0000), SetW'(0)};
+      u_core.stream_lines = stream;
+    end
+
+    // first reset, from whatever state the cache powers up in
+    u_core.traffic = 1'b1;
+    wait_cycles(10);
+    rst_n <= 1'b1;
+    peer_traffic = (u_home.num_peers != 0);
+
+    // hits: one pass over the pool installs it, then the measured pass
+    if (measure == "hits" || measure == "hits_snoops") begin
+      u_core.warm_pool = 1'b1;
+      u_core.num_loads = u_core.pool.size();
+      while (!(u_core.in_queue >= u_core.num_loads && u_core.done())) begin
+        @(posedge clk);
+        check_watchdog();
+      end
+      answered_before = u_core.answered;
+      measure_start   = cycle;
+      for (int i = 0; i < 16; i++) u_core.latency_hist[i] = 0;
+      if (!$value$plusargs("loads=%d", u_core.num_loads)) u_core.num_loads = 4000;
+      u_core.num_loads += u_core.in_queue;
+    end
+
+    // the same hit traffic again with a missing snoop every 4 cycles
+    if (measure == "hits_snoops") begin
+      real quiet_rate, snooped_rate;
+      while (!(u_core.in_queue >= u_core.num_loads && u_core.done())) begin
+        @(posedge clk);
+        check_watchdog();
+      end
+      quiet_rate = hit_rate(answered_before, measure_start);
+      u_home.ghost_period = 4;
+      answered_before = u_core.answered;
+      measure_start = cycle;
+      u_core.num_loads += u_core.num_loads - u_core.pool.size();
+      while (!(u_core.in_queue >= u_core.num_loads && u_core.done())) begin
+        @(posedge clk);
+        check_watchdog();
+      end
+      u_home.ghost_period = 0;
+      snooped_rate = hit_rate(answered_before, measure_start);
+      $display(
+          "[tb] hits: %0.3f loads per cycle alone, %0.3f with a missing snoop every 4 cycles (%0d snoops)",
+          quiet_rate, snooped_rate, u_home.ghost_count);
+      if (quiet_rate < ((NumPipes == 2) ? 1.7 : 0.95))
+        tb_error($sformatf("hit rate %0.3f below target", quiet_rate));
+      if (snooped_rate < 0.95 * quiet_rate)
+        tb_error("hit rate with snoops more than 5% below the rate without");
+    end
+
+    // resets in mid-traffic
+    for (int r = 0; r < int'(resets); r++) begin
+      if (reset_when == "busy") begin
+        // every MSHR busy and, where it can be had, a snoop open at the cache
+        longint unsigned start;
+        start = cycle;
+        while (!(reads_waiting() >= Cfg.NumMshr && (u_home.dut_snoop.size() != 0 || cycle > start + 2000))) begin
+          @(posedge clk);
+          check_watchdog();
+          if (cycle > start + 20000) begin
+            tb_error($sformatf("reset %0d: never saw %0d reads in flight", r, Cfg.NumMshr));
+            finish_test();
+          end
+        end
+        $display("[tb] reset %0d at cycle %0d: %0d reads in flight, %0d snoops open at the cache",
+                 r, cycle, reads_waiting(), u_home.dut_snoop.size());
+      end else begin
+        wait_cycles(200 + $urandom_range(800));
+        $display("[tb] reset %0d at cycle %0d", r, cycle);
+      end
+      reset_cache(reset_len);
+    end
+
+    // drain
+    while (!(u_core.in_queue >= u_core.num_loads && u_core.done())) begin
+      @(posedge clk);
+      check_watchdog();
+    end
+    peer_traffic  = 1'b0;
+    starve_period = 0;
+    u_home.starve = 1'b0;
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (!u_home.idle()) begin
+        @(posedge clk);
+        if (cycle > start + 20000) begin
+          tb_error({"home never became idle after the last load:", u_home.busy_reason()});
+          finish_test();
+        end
+      end
+    end
+    // notices still queued drain once the channel has been quiet for a while
+    begin
+      int unsigned quiet;
+      quiet = 0;
+      while (quiet < 64) begin
+        @(posedge clk);
+        quiet = evn_valid ? 0 : quiet + 1;
+      end
+    end
+    check_notices();
+    if (measure == "stream") report_stream();
+    if (measure == "hits") report_hits(answered_before, measure_start);
+    finish_test();
+  end
+
+endmodule
