@@ -101,8 +101,12 @@ field         bits  meaning
 ``data``      256   line bytes 32 x ``beat`` up
 ============= ===== =============================================================
 
-The package holds every field the protocol needs, so we ask for no change to
-``gl_pkg``.
+The two beats of one CompData are sent back to back on DAT in, with no beat of
+another transaction between them. The cache takes a fill buffer line at the
+first beat and frees it only after the install, so with beats of several reads
+interleaved the head of DAT in could wait for a fill buffer line that only a
+second beat behind it can free. The cache does not check this rule, and a home
+that breaks it can stall DAT in for good.
 
 Credits and link handshake
 --------------------------
