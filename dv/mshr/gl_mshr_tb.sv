@@ -1,0 +1,1346 @@
+// Self-checking testbench of the miss file with models of the pipes, the home and the state pipe.
+`timescale 1ns / 1ps
+
+module gl_mshr_tb;
+  import gl_pkg::*;
+  import gl_mshr_tb_pkg::*;
+
+`ifdef GL_CFG_SMALL
+  localparam gl_cfg_t Cfg = GlCfgSmall;
+  localparam string CfgName = "small";
+  localparam real StreamTarget = 0.18;
+`else
+  localparam gl_cfg_t Cfg = GlCfgLarge;
+  localparam string CfgName = "large";
+  localparam real StreamTarget = 0.36;
+`endif
+
+  localparam int NumPipes = Cfg.NumLdPipes;
+  localparam int NumMshr = Cfg.NumMshr;
+  localparam int NumTgt = Cfg.NumTargets;
+  localparam int NumPend = Cfg.NumPendMiss;
+  localparam int NumFb = Cfg.NumFillBuf;
+  localparam int NumVb = Cfg.NumVictBuf;
+  localparam int NumSt = Cfg.NumStBuf;
+  localparam int NumReq = NumPipes + 1;
+  localparam int PoolSize = 24;
+  localparam int HotLines = 6;
+  // 40 cycles at the home plus the fabric port's REQ register and DAT receive EB
+  localparam int StreamLatency = 42;
+  localparam int StreamLoop = 43;
+  localparam int StreamStart = 500;
+  localparam int StreamEnd = 2500;
+
+  // DUT CONNECTIONS
+  logic                                          clk;
+  logic                                          rst_n;
+  logic             [NumPipes-1:0]               miss_valid;
+  gl_miss_req_t     [NumPipes-1:0]               miss_req;
+  gl_miss_res_e     [NumPipes-1:0]               miss_res;
+  logic                                          perm_valid;
+  gl_miss_req_t                                  perm_req;
+  gl_miss_res_e                                  perm_res;
+  logic             [   NumVb-1:0]               vb_valid;
+  logic             [   NumVb-1:0][   LineW-1:0] vb_line;
+  logic                                          kill_valid;
+  gl_ld_kill_t                                   kill;
+  logic             [NumPipes-1:0]               fill_valid;
+  gl_fill_rsp_t     [NumPipes-1:0]               fill_rsp;
+  logic             [NumPipes-1:0]               fill_stop;
+  logic                                          req_valid;
+  gl_req_flit_t                                  req_flit;
+  logic                                          req_stop;
+  logic                                          dat_valid;
+  gl_dat_in_flit_t                               dat_flit;
+  logic                                          dat_stop;
+  logic                                          comp_valid;
+  gl_rsp_in_flit_t                               comp_flit;
+  logic                                          comp_stop;
+  logic                                          ack_valid;
+  gl_rsp_out_flit_t                              ack_flit;
+  logic                                          ack_stop;
+  logic                                          inst_valid;
+  gl_install_t                                   inst;
+  logic                                          inst_stop;
+  logic                                          inst_done;
+  gl_inst_kind_e                                 inst_done_kind;
+  logic             [   MshrW-1:0]               inst_done_index;
+  logic             [   NumFb-1:0]               fb_valid;
+  logic             [   NumFb-1:0][   LineW-1:0] fb_line;
+  gl_moesi_e        [   NumFb-1:0]               fb_state;
+  logic             [   NumFb-1:0][LineBits-1:0] fb_data;
+  logic                                          fb_snoop;
+  logic             [   MshrW-1:0]               fb_snoop_index;
+  gl_moesi_e                                     fb_snoop_state;
+  logic             [ NumMshr-1:0]               mshr_valid;
+  logic             [ NumMshr-1:0][   LineW-1:0] mshr_line;
+  logic             [ NumMshr-1:0]               mshr_upgrade;
+  logic                                          upg_convert;
+  logic             [   MshrW-1:0]               upg_convert_index;
+  logic             [   NumSt-1:0]               st_wake;
+  logic             [   NumSt-1:0]               st_wake_err;
+  logic                                          amo_wake;
+  logic                                          amo_wake_err;
+  logic                                          busy;
+  logic                                          err_fill;
+  logic             [   LineW-1:0]               err_fill_line;
+  logic                                          err_proto;
+  logic                                          err_clear;
+
+  gl_mshr #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .miss_valid_i       (miss_valid),
+    .miss_req_i         (miss_req),
+    .miss_res_o         (miss_res),
+    .perm_valid_i       (perm_valid),
+    .perm_req_i         (perm_req),
+    .perm_res_o         (perm_res),
+    .vb_valid_i         (vb_valid),
+    .vb_line_i          (vb_line),
+    .ld_kill_valid_i    (kill_valid),
+    .ld_kill_i          (kill),
+    .fill_valid_o       (fill_valid),
+    .fill_rsp_o         (fill_rsp),
+    .fill_stop_i        (fill_stop),
+    .req_valid_o        (req_valid),
+    .req_flit_o         (req_flit),
+    .req_stop_i         (req_stop),
+    .dat_valid_i        (dat_valid),
+    .dat_flit_i         (dat_flit),
+    .dat_stop_o         (dat_stop),
+    .comp_valid_i       (comp_valid),
+    .comp_flit_i        (comp_flit),
+    .comp_stop_o        (comp_stop),
+    .ack_valid_o        (ack_valid),
+    .ack_flit_o         (ack_flit),
+    .ack_stop_i         (ack_stop),
+    .inst_valid_o       (inst_valid),
+    .inst_o             (inst),
+    .inst_stop_i        (inst_stop),
+    .inst_done_i        (inst_done),
+    .inst_done_kind_i   (inst_done_kind),
+    .inst_done_index_i  (inst_done_index),
+    .fb_valid_o         (fb_valid),
+    .fb_line_o          (fb_line),
+    .fb_state_o         (fb_state),
+    .fb_data_o          (fb_data),
+    .fb_snoop_i         (fb_snoop),
+    .fb_snoop_index_i   (fb_snoop_index),
+    .fb_snoop_state_i   (fb_snoop_state),
+    .mshr_valid_o       (mshr_valid),
+    .mshr_line_o        (mshr_line),
+    .mshr_upgrade_o     (mshr_upgrade),
+    .upg_convert_i      (upg_convert),
+    .upg_convert_index_i(upg_convert_index),
+    .st_wake_o          (st_wake),
+    .st_wake_err_o      (st_wake_err),
+    .amo_wake_o         (amo_wake),
+    .amo_wake_err_o     (amo_wake_err),
+    .busy_o             (busy),
+    .err_fill_o         (err_fill),
+    .err_fill_line_o    (err_fill_line),
+    .err_proto_o        (err_proto),
+    .err_clear_i        (err_clear)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // RUN SETTINGS
+  string test;
+  int    seed;
+  int    run_cycles;
+  int    cyc;
+  int    fails;
+  bit    stream_mode;
+  bit    inject_mode;
+  bit    reset_mode;
+  bit    issuing;
+
+  // probabilities in percent
+  int    p_issue;
+  int    p_perm;
+  int    p_kill;
+  int    p_req_stop;
+  int    p_fill_stop;
+  int    p_inst_stop;
+  int    p_ack_stop;
+  int    p_hot;
+  int    lat_min;
+  int    lat_max;
+
+  task automatic fail(string text);
+    fails++;
+    $display("FAIL cycle %0d: %s", cyc, text);
+    if (fails >= 10)
+      $fatal(1, "TEST FAILED: %s %s seed %0d, %0d failures", test, CfgName, seed, fails);
+  endtask
+
+  function automatic int urand(int low, int high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // MODEL STATE
+  logic [LineW-1:0] pool[PoolSize];
+  load_c loads[$];  // waiting or accepted loads
+  miss_c active[logic [LineW-1:0]];
+  miss_c pend_fifo[$];
+  int mshr_used;
+  int unrequested;  // misses holding an MSHR whose read has not left
+  miss_c by_txn[NumMshr];
+  int fill_ack_owed[NumMshr];
+  miss_c upg_ack_owed[NumMshr];
+  int line_gen[logic [LineW-1:0]];
+  logic [LdIdW-1:0] next_id;
+  int load_serial;
+  int miss_serial;
+  int half_lines;
+
+  typedef struct {
+    int        txn;
+    int        beat;
+    int        due;
+    logic      error;
+    gl_moesi_e grant;
+    miss_c     miss;
+    bit        bogus;
+  } beat_t;
+  beat_t beats    [$];
+  beat_t dat_cur;
+  bit    dat_busy;
+
+  typedef struct {
+    int txn;
+    int due;
+    bit bogus;
+  } comp_t;
+  comp_t comps[$];
+
+  typedef struct {
+    int    index;
+    int    due;
+    miss_c miss;
+  } convert_t;
+  convert_t converts[$];
+
+  typedef struct {
+    gl_inst_kind_e kind;
+    int            index;
+    int            due;
+    miss_c         miss;
+  } done_t;
+  done_t                 dones             [       $];
+
+  int                    st_busy           [   NumSt];  // 0 idle, 1 waiting for its wake
+  miss_c                 st_miss           [   NumSt];
+  int                    amo_busy;
+  miss_c                 amo_miss;
+
+  // expectations carried to the next cycle
+  bit                    req_expect;
+  bit                    req_expect_exact;
+  logic      [LineW-1:0] req_expect_line;
+  bit                    proto_expect;
+  int                    snoop_check_index;
+  gl_moesi_e             snoop_check_state;
+  logic      [LineW-1:0] snoop_check_line;
+  bit                    err_fill_seen;
+  logic      [LineW-1:0] err_fill_first;
+  int                    err_fill_cycle;
+
+  // statistics
+  int                    n_alloc;
+  int                    n_merge;
+  int                    n_queue;
+  int                    n_retry;
+  int                    n_answers;
+  int                    n_fills;
+  int                    n_error_fills;
+  int                    n_upgrades;
+  int                    n_kills;
+  int                    n_wakes;
+  int                    n_injected;
+  int                    n_resets;
+  int                    window_fills;
+
+  // issued this cycle, for the result check
+  load_c                 issued_load       [NumPipes];
+  int                    issued_store;
+  bit                    issued_amo;
+
+  // DRIVE
+  function automatic logic [LineW-1:0] random_line();
+    if (chance(p_hot)) return pool[urand(0, HotLines-1)];
+    return pool[urand(0, PoolSize-1)];
+  endfunction
+
+  function automatic int live_span();
+    int span;
+    span = 0;
+    foreach (loads[k]) begin
+      logic [LdIdW-1:0] distance;
+      distance = next_id - loads[k].id;
+      if (int'(distance) > span) span = int'(distance);
+    end
+    return span;
+  endfunction
+
+  function automatic load_c new_load(logic [LineW-1:0] line);
+    load_c ld;
+    ld            = new();
+    ld.serial     = load_serial++;
+    ld.id         = next_id;
+    next_id       = next_id + 1'b1;
+    ld.line       = line;
+    ld.size       = gl_size_e'(urand(0, 3));
+    ld.offset     = 6'(urand(0, 63));
+    ld.offset     = ld.offset & ~6'((1 << ld.size) - 1);
+    ld.sign       = 1'($urandom);
+    ld.state      = LdWait;
+    ld.kill_cycle = -1;
+    loads.push_back(ld);
+    return ld;
+  endfunction
+
+  task automatic drive_idle();
+    miss_valid        = '0;
+    miss_req          = '0;
+    perm_valid        = 1'b0;
+    perm_req          = '0;
+    kill_valid        = 1'b0;
+    kill              = '0;
+    fill_stop         = '0;
+    req_stop          = 1'b0;
+    dat_valid         = 1'b0;
+    dat_flit          = '0;
+    comp_valid        = 1'b0;
+    comp_flit         = '0;
+    ack_stop          = 1'b0;
+    inst_stop         = 1'b0;
+    inst_done         = 1'b0;
+    inst_done_kind    = InstFill;
+    inst_done_index   = '0;
+    fb_snoop          = 1'b0;
+    fb_snoop_index    = '0;
+    fb_snoop_state    = MoesiI;
+    upg_convert       = 1'b0;
+    upg_convert_index = '0;
+    err_clear         = 1'b0;
+  endtask
+
+  task automatic drive_core();
+    load_c picked[NumPipes];
+    for (int p = 0; p < NumPipes; p++) begin
+      issued_load[p] = null;
+      picked[p]      = null;
+    end
+    issued_store = -1;
+    issued_amo   = 1'b0;
+    if (!issuing) return;
+
+    // loads, retried ones first in the stream run
+    for (int p = 0; p < NumPipes; p++) begin
+      load_c ld;
+      ld = null;
+      if (stream_mode) begin
+        foreach (loads[k]) begin
+          if (ld == null && loads[k].state == LdWait && loads[k].pipe == p) ld = loads[k];
+        end
+        if (ld == null) begin
+          ld      = new_load(50'(64'h1000 + 64'(load_serial) * 3));
+          ld.pipe = p;
+        end
+      end else if (chance(p_issue)) begin
+        if (chance(40)) begin
+          load_c waiting[$];
+          foreach (loads[k]) begin
+            if (loads[k].state == LdWait && !(p == 1 && picked[0] == loads[k]))
+              waiting.push_back(loads[k]);
+          end
+          if (waiting.size() != 0) ld = waiting[urand(0, waiting.size()-1)];
+        end
+        if (ld == null && loads.size() < 40 && live_span() < 48) ld = new_load(random_line());
+      end
+      picked[p] = ld;
+      if (ld != null) begin
+        ld.pipe                = p;
+        issued_load[p]         = ld;
+        miss_valid[p]          = 1'b1;
+        miss_req[p].line       = ld.line;
+        miss_req[p].unique_req = 1'b0;
+        miss_req[p].upgrade    = 1'b0;
+        miss_req[p].tgt.kind   = TgtLoad;
+        miss_req[p].tgt.pipe   = 1'(p);
+        miss_req[p].tgt.id     = ld.id;
+        miss_req[p].tgt.offset = ld.offset;
+        miss_req[p].tgt.size   = ld.size;
+        miss_req[p].tgt.sign   = ld.sign;
+      end
+    end
+
+    // store and atomic permission misses
+    if (!stream_mode && chance(p_perm)) begin
+      int free_entries[$];
+      for (int s = 0; s < NumSt; s++) if (st_busy[s] == 0) free_entries.push_back(s);
+      perm_req.line       = random_line();
+      perm_req.unique_req = 1'b1;
+      perm_req.upgrade    = chance(30);
+      perm_req.tgt.pipe   = 1'b0;
+      perm_req.tgt.offset = 6'(urand(0, 7) * 8);
+      perm_req.tgt.size   = SizeD;
+      perm_req.tgt.sign   = 1'b0;
+      if (amo_busy == 0 && chance(15)) begin
+        perm_valid        = 1'b1;
+        perm_req.tgt.kind = TgtAmo;
+        perm_req.tgt.id   = '0;
+        issued_amo        = 1'b1;
+      end else if (free_entries.size() != 0) begin
+        issued_store      = free_entries[urand(0, free_entries.size()-1)];
+        perm_valid        = 1'b1;
+        perm_req.tgt.kind = TgtStore;
+        perm_req.tgt.id   = LdIdW'(issued_store);
+      end
+    end
+
+    // squashes, sometimes of an id not in flight
+    if (!stream_mode && chance(p_kill)) begin
+      if (loads.size() != 0 && chance(90)) begin
+        kill_valid   = 1'b1;
+        kill.id      = loads[urand(0, loads.size()-1)].id;
+        kill.younger = chance(30);
+      end else begin
+        kill_valid   = 1'b1;
+        kill.id      = next_id + 7'd70;
+        kill.younger = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic bit beat_eligible(beat_t b);
+    if (b.bogus) return 1'b1;
+    // the home keeps at most two lines half sent
+    if (b.miss.beats == 2'b00) return half_lines < 2;
+    return 1'b1;
+  endfunction
+
+  task automatic drive_home();
+    req_stop = stream_mode ? 1'b0 : chance(p_req_stop);
+
+    if (!dat_busy) begin
+      int pick;
+      pick = -1;
+      foreach (beats[k]) begin
+        if (beats[k].due <= cyc && beat_eligible(beats[k])) begin
+          if (pick < 0 || beats[k].due < beats[pick].due) pick = k;
+        end
+      end
+      if (pick >= 0) begin
+        dat_cur  = beats[pick];
+        dat_busy = 1'b1;
+        beats.delete(pick);
+        // a bad beat must still name no waiting MSHR when it goes out
+        if (dat_cur.bogus && dat_cur.txn < NumMshr && by_txn[dat_cur.txn] != null)
+          dat_cur.txn = dat_cur.txn | 16;
+      end
+    end
+    if (dat_busy) begin
+      dat_valid = 1'b1;
+      dat_flit.txn = TxnW'(dat_cur.txn);
+      dat_flit.beat = 1'(dat_cur.beat);
+      dat_flit.grant = dat_cur.grant;
+      dat_flit.error = dat_cur.error;
+      dat_flit.data = dat_cur.bogus ? {8{32'hdead_beef}} :
+          home_beat(dat_cur.miss.line, dat_cur.miss.gen, dat_cur.beat);
+    end
+
+    foreach (comps[k]) begin
+      if (!comp_valid && comps[k].due <= cyc) begin
+        comp_valid    = 1'b1;
+        comp_flit.op  = RspComp;
+        comp_flit.txn = TxnW'(comps[k].txn);
+        comp_flit.op  = comps[k].bogus ? RspWbGo : RspComp;
+      end
+    end
+
+    // a convert is due only while its upgrade still waits with no beat in
+    foreach (converts[k]) begin
+      if (!upg_convert && converts[k].due <= cyc && by_txn[converts[k].index] == converts[k].miss &&
+          converts[k].miss.beats == 2'b00) begin
+        upg_convert       = 1'b1;
+        upg_convert_index = MshrW'(converts[k].index);
+      end
+    end
+
+    // protocol errors: a beat or Comp that no MSHR waits for
+    if (inject_mode && !dat_busy && chance(1)) begin
+      beat_t b;
+      int    txn;
+      txn = urand(0, 31);
+      if (txn < NumMshr && by_txn[txn] != null) txn = txn | 16;
+      b.txn   = txn;
+      b.beat  = urand(0, 1);
+      b.due   = cyc;
+      b.error = 1'b0;
+      b.grant = MoesiS;
+      b.miss  = null;
+      b.bogus = 1'b1;
+      beats.push_back(b);
+    end
+    if (inject_mode && !comp_valid && chance(1)) begin
+      comp_t c;
+      c.txn   = urand(0, NumMshr - 1);
+      c.due   = cyc;
+      c.bogus = 1'b1;
+      // a Comp is unexpected unless an unconverted upgrade waits on that txn
+      if (by_txn[c.txn] == null || by_txn[c.txn].op != ReqUpgrade || by_txn[c.txn].beats != 0 ||
+          !by_txn[c.txn].upgrade || by_txn[c.txn].granted) begin
+        comp_valid    = 1'b1;
+        comp_flit.op  = RspComp;
+        comp_flit.txn = TxnW'(c.txn);
+        comps.push_back(c);
+      end
+    end
+  endtask
+
+  task automatic drive_state_pipe();
+    inst_stop = stream_mode ? 1'b0 : chance(p_inst_stop);
+    ack_stop  = stream_mode ? 1'b0 : chance(p_ack_stop);
+    for (int p = 0; p < NumPipes; p++) fill_stop[p] = stream_mode ? 1'b0 : chance(p_fill_stop);
+
+    foreach (dones[k]) begin
+      if (!inst_done && dones[k].due <= cyc) begin
+        inst_done       = 1'b1;
+        inst_done_kind  = dones[k].kind;
+        inst_done_index = MshrW'(dones[k].index);
+      end
+    end
+
+    // a snoop lowers a waiting grant
+    if (!stream_mode && chance(5)) begin
+      int candidates[$];
+      for (int f = 0; f < NumFb; f++) if (fb_valid[f]) candidates.push_back(f);
+      if (candidates.size() != 0) begin
+        fb_snoop       = 1'b1;
+        fb_snoop_index = MshrW'(candidates[urand(0, candidates.size()-1)]);
+        fb_snoop_state = chance(50) ? MoesiS : MoesiI;
+      end
+    end
+
+    // victim buffer lines, never a line with a miss open
+    if (!stream_mode && cyc % 40 == 0) begin
+      for (int v = 0; v < NumVb; v++) begin
+        logic [LineW-1:0] line;
+        line        = random_line();
+        vb_valid[v] = chance(50) && !active.exists(line);
+        vb_line[v]  = line;
+      end
+    end
+  endtask
+
+  // REFERENCE ALLOCATION
+  function automatic bit vb_hit(logic [LineW-1:0] line);
+    for (int v = 0; v < NumVb; v++) if (vb_valid[v] && vb_line[v] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic check_requests();
+    int free_start;
+    int queue_start;
+    int claim;
+    int queued;
+    free_start  = NumMshr - mshr_used;
+    queue_start = pend_fifo.size();
+    claim       = (queue_start > 0 && free_start > 0) ? 1 : 0;
+    queued      = 0;
+
+    for (int r = 0; r < NumReq; r++) begin
+      bit                       valid;
+      bit                       is_load;
+      logic         [LineW-1:0] line;
+      gl_miss_res_e             expect_res;
+      gl_miss_res_e             got;
+      miss_c                    m;
+      if (r < NumPipes) begin
+        valid   = miss_valid[r];
+        is_load = 1'b1;
+        line    = miss_req[r].line;
+        got     = miss_res[r];
+      end else begin
+        valid   = perm_valid;
+        is_load = 1'b0;
+        line    = perm_req.line;
+        got     = perm_res;
+      end
+      if (!valid) continue;
+
+      m = null;
+      if (vb_hit(line)) begin
+        expect_res = MissRetry;
+      end else if (active.exists(line)) begin
+        m = active[line];
+        if (m.phase == PhFill || m.granted || (is_load && m.upgrade) || m.count >= NumTgt)
+          expect_res = MissRetry;
+        else expect_res = MissMerge;
+      end else if (NumMshr - mshr_used - claim > 0) begin
+        expect_res = MissAlloc;
+      end else if (NumPend - queue_start - queued > 0) begin
+        expect_res = MissQueue;
+      end else begin
+        expect_res = MissRetry;
+      end
+
+      if (got != expect_res) begin
+        fail(
+            $sformatf(
+            "requester %0d line %h: result %s, reference %s", r, line, got.name(), expect_res.name()
+            ));
+      end
+
+      // apply the reference outcome
+      if (expect_res == MissAlloc || expect_res == MissQueue) begin
+        m            = new();
+        m.serial     = miss_serial++;
+        m.line       = line;
+        m.granted    = 1'b0;
+        m.count      = 0;
+        m.requested  = 1'b0;
+        m.txn        = -1;
+        m.beats      = '0;
+        m.error      = '0;
+        m.wake_cycle = -1;
+        m.amo        = 1'b0;
+        m.inst_sent  = 1'b0;
+        m.first_half = is_load ? miss_req[r].tgt.offset[OffW-1] : perm_req.tgt.offset[OffW-1];
+        if (is_load) begin
+          m.op      = ReqReadShared;
+          m.upgrade = 1'b0;
+        end else begin
+          m.upgrade = perm_req.upgrade;
+          m.op      = perm_req.upgrade ? ReqUpgrade : ReqReadUnique;
+        end
+        active[line] = m;
+        if (expect_res == MissAlloc) begin
+          m.phase = PhMshr;
+          mshr_used++;
+          unrequested++;
+          n_alloc++;
+        end else begin
+          m.phase = PhQueue;
+          pend_fifo.push_back(m);
+          queued++;
+          n_queue++;
+        end
+      end else if (expect_res == MissMerge) begin
+        n_merge++;
+      end else begin
+        n_retry++;
+      end
+
+      if (expect_res != MissRetry) begin
+        m.count++;
+        if (is_load) begin
+          issued_load[r].state = LdAccepted;
+          issued_load[r].miss  = m;
+          m.loads.push_back(issued_load[r]);
+        end else if (issued_amo) begin
+          m.amo    = 1'b1;
+          amo_busy = 1;
+          amo_miss = m;
+        end else begin
+          m.stores.push_back(issued_store);
+          st_busy[issued_store] = 1;
+          st_miss[issued_store] = m;
+        end
+      end
+    end
+  endtask
+
+  task automatic apply_kill();
+    if (!kill_valid) return;
+    foreach (loads[k]) begin
+      if (loads[k].id == kill.id || (kill.younger && id_younger(loads[k].id, kill.id))) begin
+        if (loads[k].state == LdWait || loads[k].state == LdAccepted) begin
+          loads[k].state      = LdKilled;
+          loads[k].kill_cycle = cyc;
+          n_kills++;
+        end
+      end
+    end
+  endtask
+
+  // OUTPUT CHECKS
+  task automatic check_answers();
+    for (int p = 0; p < NumPipes; p++) begin
+      load_c ld;
+      int    half;
+      if (!(fill_valid[p] && !fill_stop[p])) continue;
+      ld = null;
+      foreach (loads[k]) begin
+        if (loads[k].id == fill_rsp[p].id &&
+            (loads[k].state == LdAccepted || (loads[k].state == LdKilled && loads[k].miss != null)))
+          ld = loads[k];
+      end
+      if (ld == null) begin
+        fail($sformatf("pipe %0d answer for id %0d, which has no live target", p, fill_rsp[p].id));
+        continue;
+      end
+      if (ld.state == LdKilled && ld.kill_cycle < cyc) begin
+        fail($sformatf("answer for id %0d killed in cycle %0d", ld.id, ld.kill_cycle));
+      end
+      half = ld.offset[OffW-1];
+      if (ld.pipe != p)
+        fail($sformatf("id %0d answered on pipe %0d, issued on %0d", ld.id, p, ld.pipe));
+      if (!ld.miss.beats[half]) fail($sformatf("id %0d answered before its beat", ld.id));
+      if (fill_rsp[p].error != ld.miss.error[half])
+        fail($sformatf(
+             "id %0d error flag %0b, reference %0b", ld.id, fill_rsp[p].error, ld.miss.error[half]
+             ));
+      if (!ld.miss.error[half] && fill_rsp[p].word != home_word(
+              ld.line, ld.miss.gen, int'(ld.offset[OffW-1:3])
+          ))
+        fail($sformatf(
+             "id %0d word %h, reference %h",
+             ld.id,
+             fill_rsp[p].word,
+             home_word(
+                 ld.line, ld.miss.gen, int'(ld.offset[OffW-1:3])
+             )
+             ));
+      if (fill_rsp[p].offset != ld.offset[2:0] || fill_rsp[p].size != ld.size ||
+          fill_rsp[p].sign != ld.sign)
+        fail($sformatf("id %0d answer carries the wrong offset, size or sign", ld.id));
+      ld.state = LdAnswered;
+      n_answers++;
+    end
+  endtask
+
+  task automatic schedule_fill(miss_c m, bit upgrade_data);
+    int last_due;
+    int first_due;
+    int crit;
+    int err_kind;
+    gl_moesi_e grant;
+    crit = m.first_half;
+    if (stream_mode) begin
+      first_due = cyc + StreamLatency - 1;
+      last_due  = cyc + StreamLatency;
+    end else begin
+      last_due  = cyc + urand(lat_min, lat_max);
+      first_due = last_due - urand(0, 3);
+      if (chance(25)) crit = 1 - crit;
+    end
+    err_kind = stream_mode ? 100 : urand(0, 99);
+    if (upgrade_data || m.op == ReqUpgrade) grant = MoesiM;
+    else if (m.op == ReqReadUnique) grant = chance(50) ? MoesiE : MoesiM;
+    else grant = chance(50) ? MoesiS : MoesiE;
+    for (int k = 0; k < 2; k++) begin
+      beat_t b;
+      b.txn   = m.txn;
+      b.beat  = k == 0 ? crit : 1 - crit;
+      b.due   = k == 0 ? first_due : last_due;
+      b.miss  = m;
+      b.bogus = 1'b0;
+      // both beats fail, or only the second one
+      b.error = err_kind < 6 || (err_kind < 9 && k == 1);
+      b.grant = grant;
+      beats.push_back(b);
+    end
+  endtask
+
+  task automatic check_req();
+    miss_c m;
+    int    index;
+    if (req_expect) begin
+      if (!req_valid) fail("no read on REQ in the cycle after the queue head took an MSHR");
+      else if (req_expect_exact && req_flit.line != req_expect_line)
+        fail($sformatf("REQ carries %h, the queue head was %h", req_flit.line, req_expect_line));
+    end
+    req_expect = 1'b0;
+
+    if (!(req_valid && !req_stop)) return;
+    if (!active.exists(req_flit.line)) begin
+      fail($sformatf("read of line %h, which has no miss open", req_flit.line));
+      return;
+    end
+    m = active[req_flit.line];
+    if (m.phase != PhMshr || m.requested) begin
+      fail($sformatf("second read of line %h while one is outstanding or queued", req_flit.line));
+      return;
+    end
+    index = int'(req_flit.txn);
+    if (index >= NumMshr) fail($sformatf("REQ txn %0d is no MSHR", index));
+    else if (by_txn[index] != null) fail($sformatf("REQ txn %0d is already in use", index));
+    if (req_flit.op != m.op)
+      fail($sformatf("REQ op %s, reference %s", req_flit.op.name(), m.op.name()));
+    if (req_flit.crit_beat != m.first_half) fail("REQ critical beat is not the first target's");
+    if (index >= NumMshr) return;
+
+    m.requested   = 1'b1;
+    m.txn         = index;
+    by_txn[index] = m;
+    unrequested--;
+    if (!line_gen.exists(m.line)) line_gen[m.line] = 0;
+    line_gen[m.line]++;
+    m.gen = line_gen[m.line];
+
+    if (m.op == ReqUpgrade) begin
+      int choice;
+      n_upgrades++;
+      choice = urand(0, 99);
+      if (choice < 65) begin
+        comp_t c;
+        c.txn   = index;
+        c.due   = cyc + urand(2, 30);
+        c.bogus = 1'b0;
+        comps.push_back(c);
+      end else begin
+        if (choice < 90) begin
+          convert_t v;
+          v.index = index;
+          v.due   = cyc + urand(1, 4);
+          v.miss  = m;
+          converts.push_back(v);
+        end
+        schedule_fill(m, 1'b1);
+        foreach (beats[k]) if (beats[k].miss == m) beats[k].due = beats[k].due + 6;
+      end
+    end else begin
+      schedule_fill(m, 1'b0);
+    end
+  endtask
+
+  int frees;
+
+  task automatic check_dat();
+    miss_c m;
+    int    b;
+    if (!dat_valid) return;
+    if (dat_stop) begin
+      if (!dat_cur.bogus && dat_cur.miss.beats != 2'b00) fail("DAT in stopped a second beat");
+      return;
+    end
+    dat_busy = 1'b0;
+    if (dat_cur.bogus) begin
+      proto_expect = 1'b1;
+      n_injected++;
+      return;
+    end
+    m = dat_cur.miss;
+    b = dat_cur.beat;
+    if (m.beats == 2'b00) half_lines++;
+    m.beats[b] = 1'b1;
+    m.error[b] = dat_cur.error;
+    m.grant    = dat_cur.grant;
+    m.upgrade  = 1'b0;
+    if (m.beats == 2'b11) begin
+      half_lines--;
+      by_txn[m.txn] = null;
+      mshr_used--;
+      frees++;
+      fill_ack_owed[m.txn]++;
+      n_fills++;
+      if (cyc >= StreamStart && cyc < StreamEnd) window_fills++;
+      if (m.error != 2'b00) begin
+        n_error_fills++;
+        m.phase      = PhDone;
+        m.wake_cycle = cyc;
+        active.delete(m.line);
+        if (!err_fill_seen) begin
+          err_fill_seen  = 1'b1;
+          err_fill_first = m.line;
+          err_fill_cycle = cyc;
+        end
+      end else begin
+        m.phase = PhFill;
+      end
+    end
+  endtask
+
+  task automatic check_comp();
+    miss_c m;
+    int    index;
+    if (!(comp_valid && !comp_stop)) return;
+    foreach (comps[k]) begin
+      if (comps[k].txn == int'(comp_flit.txn) && comps[k].due <= cyc) begin
+        if (comps[k].bogus) begin
+          proto_expect = 1'b1;
+          n_injected++;
+        end else begin
+          index     = comps[k].txn;
+          m         = by_txn[index];
+          m.granted = 1'b1;
+        end
+        comps.delete(k);
+        break;
+      end
+    end
+  endtask
+
+  task automatic check_inst();
+    miss_c m;
+    done_t d;
+    if (!(inst_valid && !inst_stop)) return;
+    m = null;
+    if (inst.kind == InstFill) begin
+      int f;
+      f = int'(inst.index);
+      if (active.exists(inst.line)) m = active[inst.line];
+      if (m == null || m.phase != PhFill || m.inst_sent) begin
+        fail($sformatf("install of line %h, which waits for none", inst.line));
+        return;
+      end
+      if (f >= NumFb || !fb_valid[f] || fb_line[f] != inst.line)
+        fail($sformatf(
+             "install names fill buffer entry %0d, which does not show line %h", f, inst.line));
+      else if (fb_data[f] != {home_beat(m.line, m.gen, 1), home_beat(m.line, m.gen, 0)})
+        fail($sformatf("fill buffer entry %0d holds the wrong data for line %h", f, inst.line));
+      if (inst.grant != m.grant)
+        fail($sformatf("install grant %s, reference %s", inst.grant.name(), m.grant.name()));
+    end else begin
+      int index;
+      index = int'(inst.index);
+      if (index < NumMshr) m = by_txn[index];
+      if (m == null || !m.granted || m.inst_sent || m.line != inst.line) begin
+        fail($sformatf("upgrade install of MSHR %0d, which waits for none", index));
+        return;
+      end
+      if (inst.grant != MoesiM) fail("upgrade install without M");
+    end
+    m.inst_sent = 1'b1;
+    d.kind = inst.kind;
+    d.index = int'(inst.index);
+    d.due = cyc + (stream_mode ? 1 : urand(1, 6));
+    d.miss = m;
+    dones.push_back(d);
+  endtask
+
+  task automatic apply_done();
+    if (!inst_done) return;
+    foreach (dones[k]) begin
+      if (dones[k].kind == inst_done_kind && dones[k].index == int'(inst_done_index) &&
+          dones[k].due <= cyc) begin
+        miss_c m;
+        m = dones[k].miss;
+        m.wake_cycle = cyc;
+        if (dones[k].kind == InstFill) begin
+          m.phase = PhDone;
+          active.delete(m.line);
+        end else begin
+          upg_ack_owed[m.txn] = m;
+        end
+        dones.delete(k);
+        break;
+      end
+    end
+  endtask
+
+  task automatic check_ack();
+    int index;
+    if (!(ack_valid && !ack_stop)) return;
+    index = int'(ack_flit.id);
+    if (ack_flit.op != RspCompAck) fail("CompAck channel carries another op");
+    if (index >= NumMshr) begin
+      fail($sformatf("CompAck for txn %0d", index));
+    end else if (fill_ack_owed[index] > 0) begin
+      fill_ack_owed[index]--;
+    end else if (upg_ack_owed[index] != null) begin
+      miss_c m;
+      m = upg_ack_owed[index];
+      upg_ack_owed[index] = null;
+      by_txn[index] = null;
+      m.phase = PhDone;
+      active.delete(m.line);
+      mshr_used--;
+      frees++;
+    end else begin
+      fail($sformatf("CompAck for txn %0d, which owes none", index));
+    end
+  endtask
+
+  task automatic apply_convert();
+    convert_t kept[$];
+    foreach (converts[k]) begin
+      if (by_txn[converts[k].index] == converts[k].miss && converts[k].miss.beats == 2'b00)
+        kept.push_back(converts[k]);
+    end
+    converts = kept;
+    if (!upg_convert) return;
+    foreach (converts[k]) begin
+      if (converts[k].index == int'(upg_convert_index) && converts[k].due <= cyc) begin
+        if (by_txn[converts[k].index] != null) by_txn[converts[k].index].upgrade = 1'b0;
+        converts.delete(k);
+        break;
+      end
+    end
+  endtask
+
+  // Wakes are registered, so they show in the cycle after the install is done or the fill fails.
+  // A wake is registered and comes one or two cycles after the install is done or the
+  // failed fill's last beat, exactly once.
+  task automatic check_wakes();
+    for (int s = 0; s < NumSt; s++) begin
+      bit woke;
+      bit open;
+      bit failed;
+      woke   = st_wake[s] || st_wake_err[s];
+      open   = st_busy[s] != 0 && st_miss[s].wake_cycle >= 0 && cyc - st_miss[s].wake_cycle >= 1;
+      failed = open && st_miss[s].error != 2'b00;
+      if (woke && !open) fail($sformatf("store entry %0d woken out of turn", s));
+      if (woke && (st_wake[s] != !failed || st_wake_err[s] != failed))
+        fail($sformatf("store entry %0d woken with the wrong status", s));
+      if (!woke && open && cyc - st_miss[s].wake_cycle >= 2)
+        fail($sformatf("store entry %0d not woken after its install", s));
+      if (open && (woke || cyc - st_miss[s].wake_cycle >= 2)) begin
+        st_busy[s] = 0;
+        st_miss[s] = null;
+        n_wakes++;
+      end
+    end
+    begin
+      bit woke;
+      bit open;
+      bit failed;
+      woke   = amo_wake || amo_wake_err;
+      open   = amo_busy != 0 && amo_miss.wake_cycle >= 0 && cyc - amo_miss.wake_cycle >= 1;
+      failed = open && amo_miss.error != 2'b00;
+      if (woke && !open) fail("atomic woken out of turn");
+      if (woke && (amo_wake != !failed || amo_wake_err != failed))
+        fail("atomic woken with the wrong status");
+      if (!woke && open && cyc - amo_miss.wake_cycle >= 2)
+        fail("atomic not woken after its install");
+      if (open && (woke || cyc - amo_miss.wake_cycle >= 2)) begin
+        amo_busy = 0;
+        amo_miss = null;
+        n_wakes++;
+      end
+    end
+  endtask
+
+  task automatic check_status();
+    if (proto_expect) begin
+      if (!err_proto) fail("unexpected flit did not set the protocol error");
+      proto_expect = 1'b0;
+    end else if (err_proto && !err_clear) begin
+      fail("protocol error without a bad flit");
+    end
+    if (err_fill_seen && cyc > err_fill_cycle) begin
+      if (!err_fill) fail("failed fill did not set the fill error");
+      else if (err_fill_line != err_fill_first) fail("fill error holds the wrong line");
+    end else if (err_fill) begin
+      fail("fill error without a failed fill");
+    end
+    if (err_clear) err_fill_seen = 1'b0;
+    if (snoop_check_index >= 0) begin
+      if (fb_valid[snoop_check_index] && fb_line[snoop_check_index] == snoop_check_line &&
+          fb_state[snoop_check_index] != snoop_check_state)
+        fail("fill buffer state ignores the snoop");
+      snoop_check_index = -1;
+    end
+    if (fb_snoop && fb_valid[fb_snoop_index]) begin
+      snoop_check_index = int'(fb_snoop_index);
+      snoop_check_state = fb_snoop_state;
+      snoop_check_line  = fb_line[fb_snoop_index];
+    end
+  endtask
+
+  // the MSHR view shows exactly the misses that hold an MSHR
+  task automatic check_views();
+    int held;
+    held = 0;
+    foreach (active[line]) begin
+      if (active[line].phase == PhMshr) held++;
+    end
+    for (int i = 0; i < NumMshr; i++) begin
+      if (by_txn[i] != null && by_txn[i].phase == PhMshr &&
+          !(mshr_valid[i] && mshr_line[i] == by_txn[i].line))
+        fail($sformatf("MSHR view %0d does not show line %h of its txn", i, by_txn[i].line));
+      if (!mshr_valid[i]) continue;
+      held--;
+      if (!active.exists(mshr_line[i]) || active[mshr_line[i]].phase != PhMshr) begin
+        fail($sformatf("MSHR view %0d shows line %h, which holds no MSHR", i, mshr_line[i]));
+      end else if (mshr_upgrade[i] != active[mshr_line[i]].upgrade) begin
+        fail($sformatf(
+             "MSHR view %0d upgrade flag %0b, reference %0b",
+             i,
+             mshr_upgrade[i],
+             active[mshr_line[i]].upgrade
+             ));
+      end
+    end
+    if (held != 0) fail($sformatf("MSHR view and reference differ by %0d entries", held));
+
+    // the fill buffer view shows exactly the lines between last beat and install
+    held = 0;
+    foreach (active[line]) begin
+      if (active[line].phase == PhFill) held++;
+    end
+    for (int f = 0; f < NumFb; f++) begin
+      if (!fb_valid[f]) continue;
+      held--;
+      if (!active.exists(fb_line[f]) || active[fb_line[f]].phase != PhFill)
+        fail($sformatf(
+             "fill buffer view %0d shows line %h, which waits for no install", f, fb_line[f]));
+    end
+    if (held != 0) fail($sformatf("fill buffer view and reference differ by %0d entries", held));
+  endtask
+
+  task automatic move_queue_head(int free_start, int queue_start);
+    if (queue_start > 0 && (free_start > 0 || frees > 0)) begin
+      miss_c m;
+      m                = pend_fifo.pop_front();
+      req_expect       = 1'b1;
+      // exact only when no other read waits and REQ was not held by a stop
+      req_expect_exact = unrequested == 0 && !(req_valid && req_stop);
+      req_expect_line  = m.line;
+      m.phase          = PhMshr;
+      mshr_used++;
+      unrequested++;
+    end
+  endtask
+
+  task automatic prune_loads();
+    load_c kept[$];
+    foreach (loads[k]) begin
+      if (loads[k].state == LdWait || loads[k].state == LdAccepted) kept.push_back(loads[k]);
+      else if (loads[k].state == LdKilled && loads[k].kill_cycle == cyc && loads[k].miss != null)
+        kept.push_back(loads[k]);
+    end
+    loads = kept;
+  endtask
+
+  task automatic model_reset();
+    foreach (loads[k]) loads[k].state = LdKilled;
+    loads.delete();
+    active.delete();
+    pend_fifo.delete();
+    beats.delete();
+    comps.delete();
+    converts.delete();
+    dones.delete();
+    mshr_used   = 0;
+    unrequested = 0;
+    half_lines  = 0;
+    dat_busy    = 1'b0;
+    req_expect  = 1'b0;
+    proto_expect = 1'b0;
+    snoop_check_index = -1;
+    err_fill_seen = 1'b0;
+    for (int i = 0; i < NumMshr; i++) begin
+      by_txn[i]        = null;
+      fill_ack_owed[i] = 0;
+      upg_ack_owed[i]  = null;
+    end
+    for (int s = 0; s < NumSt; s++) begin
+      st_busy[s] = 0;
+      st_miss[s] = null;
+    end
+    amo_busy = 0;
+    amo_miss = null;
+  endtask
+
+  // one cycle: drive after the falling edge, then judge the transfers of the cycle
+  task automatic step();
+    int free_start;
+    int queue_start;
+    @(negedge clk);
+    drive_idle();
+    if (err_proto && !proto_expect) err_clear = 1'b1;
+    drive_core();
+    drive_home();
+    drive_state_pipe();
+    #1;
+    free_start  = NumMshr - mshr_used;
+    queue_start = pend_fifo.size();
+    frees       = 0;
+    check_status();
+    check_views();
+    check_wakes();
+    check_requests();
+    apply_kill();
+    check_answers();
+    check_req();
+    check_dat();
+    check_comp();
+    check_inst();
+    apply_done();
+    check_ack();
+    apply_convert();
+    move_queue_head(free_start, queue_start);
+    prune_loads();
+    if (mshr_used > NumMshr || pend_fifo.size() > NumPend)
+      fail("reference holds more misses than the configuration allows");
+    cyc++;
+  endtask
+
+  function automatic bit quiet();
+    return !busy && beats.size() == 0 && !dat_busy && comps.size() == 0 && dones.size() == 0 &&
+        active.size() == 0 && pend_fifo.size() == 0;
+  endfunction
+
+  task automatic final_checks();
+    foreach (loads[k]) begin
+      if (loads[k].state == LdAccepted)
+        fail($sformatf("id %0d accepted but never answered", loads[k].id));
+    end
+    for (int s = 0; s < NumSt; s++)
+      if (st_busy[s] != 0) fail($sformatf("store entry %0d never woken", s));
+    if (amo_busy != 0) fail("atomic never woken");
+    for (int i = 0; i < NumMshr; i++) begin
+      if (fill_ack_owed[i] != 0) fail($sformatf("txn %0d owes %0d CompAck", i, fill_ack_owed[i]));
+      if (upg_ack_owed[i] != null) fail($sformatf("upgrade txn %0d owes its CompAck", i));
+    end
+    if (mshr_used != 0) fail("reference still holds MSHRs");
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    drive_idle();
+    model_reset();
+    vb_valid = '0;
+    n_resets++;
+    repeat (cycles) begin
+      @(negedge clk);
+      #1;
+      if (req_valid || ack_valid || inst_valid || (|fill_valid) || busy || (|fb_valid) ||
+          (|mshr_valid))
+        fail("outputs active in reset");
+      cyc++;
+    end
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    void'($urandom(seed));
+    stream_mode = test == "stream";
+    inject_mode = test == "proto";
+    reset_mode  = test == "reset";
+    p_issue     = 60;
+    p_perm      = 12;
+    p_kill      = 3;
+    p_req_stop  = 30;
+    p_fill_stop = 30;
+    p_inst_stop = 30;
+    p_ack_stop  = 20;
+    p_hot       = 50;
+    lat_min     = 3;
+    lat_max     = 50;
+    // long fills and few repeats keep every MSHR and the queue full
+    if (test == "pressure") begin
+      p_issue = 90;
+      p_hot   = 10;
+      lat_min = 30;
+      lat_max = 120;
+    end
+    if (stream_mode) run_cycles = StreamEnd + 200;
+
+    for (int k = 0; k < PoolSize; k++) begin
+      // half the pool shares one set, to stress the compare on the upper bits
+      pool[k] = {$urandom, $urandom};
+      if (k % 2 == 0) pool[k][5:0] = 6'h2a;
+    end
+    for (int v = 0; v < NumVb; v++) begin
+      vb_valid[v] = 1'b0;
+      vb_line[v]  = '0;
+    end
+    next_id = '0;
+    cyc     = 0;
+    fails   = 0;
+    model_reset();
+    drive_idle();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n   = 1'b1;
+
+    issuing = 1'b1;
+    for (int c = 0; c < run_cycles; c++) begin
+      step();
+      // reset in mid-traffic with every MSHR busy, then a miss in the first cycle after it
+      if (reset_mode && mshr_used == NumMshr && n_resets < 3 && c > 200 * (n_resets + 1)) begin
+        apply_reset(urand(1, 4));
+        @(negedge clk);
+        drive_idle();
+        miss_valid[0]        = 1'b1;
+        miss_req[0].line     = pool[0];
+        miss_req[0].tgt.kind = TgtLoad;
+        miss_req[0].tgt.id   = next_id;
+        #1;
+        if (miss_res[0] != MissAlloc) fail("miss in the first cycle after reset was not allocated");
+        begin
+          load_c ld;
+          ld = new_load(pool[0]);
+          ld.offset = '0;
+          ld.size = SizeB;
+          ld.sign = 1'b0;
+          ld.pipe = 0;
+          issued_load[0] = ld;
+          for (int p = 1; p < NumPipes; p++) issued_load[p] = null;
+          issued_store = -1;
+          issued_amo = 1'b0;
+          miss_req[0].tgt.offset = '0;
+          miss_req[0].tgt.size = SizeB;
+          miss_req[0].tgt.sign = 1'b0;
+          #1;
+          check_requests();
+        end
+        cyc++;
+      end
+    end
+
+    // drain
+    issuing = 1'b0;
+    begin
+      int waited;
+      waited = 0;
+      while (!quiet() && waited < 5000) begin
+        step();
+        waited++;
+      end
+      if (!quiet()) fail("miss file did not drain within 5000 cycles");
+    end
+    repeat (3) step();
+    final_checks();
+
+    $display(
+        "%s %s seed %0d: %0d cycles, alloc %0d merge %0d queue %0d retry %0d, fills %0d (%0d failed), upgrades %0d, answers %0d, kills %0d, wakes %0d, injected %0d, resets %0d",
+        test, CfgName, seed, cyc, n_alloc, n_merge, n_queue, n_retry, n_fills, n_error_fills,
+        n_upgrades, n_answers, n_kills, n_wakes, n_injected, n_resets);
+    if (stream_mode) begin
+      real rate;
+      real bound;
+      rate  = real'(window_fills) / real'(StreamEnd - StreamStart);
+      bound = real'(NumMshr) / real'(StreamLoop);
+      $display(
+          "streaming misses, %0d-cycle fill latency: %0.3f fills per cycle, marked-graph bound %0d/%0d = %0.3f, target %0.2f",
+          StreamLatency - 2, rate, NumMshr, StreamLoop, bound, StreamTarget);
+      if (rate < StreamTarget) fail("streaming fill rate below the target");
+    end
+    if (test != "stream") begin
+      if (n_answers == 0 || n_fills == 0) fail("run made no fills");
+    end
+    if (fails != 0)
+      $fatal(1, "TEST FAILED: %s %s seed %0d, %0d failures", test, CfgName, seed, fails);
+    $display("TEST PASSED: %s %s seed %0d", test, CfgName, seed);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    int limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 20000;
+    if (limit < StreamEnd + 200) limit = StreamEnd + 200;
+    repeat (limit + 8000) @(posedge clk);
+    $fatal(1, "TEST FAILED: watchdog after %0d cycles", limit + 8000);
+  end
+
+endmodule

@@ -1,0 +1,921 @@
+// Miss file: MSHRs with merged targets, pending-miss queue, fill buffer and fill answers.
+module gl_mshr
+  import gl_pkg::*;
+#(
+  parameter gl_cfg_t Cfg = GlCfgLarge,
+  localparam int unsigned NumPipes = Cfg.NumLdPipes,
+  localparam int unsigned NumMshr = Cfg.NumMshr,
+  localparam int unsigned NumFb = Cfg.NumFillBuf,
+  localparam int unsigned NumVb = Cfg.NumVictBuf,
+  localparam int unsigned NumSt = Cfg.NumStBuf
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // LOAD PIPE MISSES
+  input  logic         [NumPipes-1:0] miss_valid_i,
+  input  gl_miss_req_t [NumPipes-1:0] miss_req_i,
+  output gl_miss_res_e [NumPipes-1:0] miss_res_o,
+
+  // PERMISSION MISSES
+  input  logic         perm_valid_i,
+  input  gl_miss_req_t perm_req_i,
+  output gl_miss_res_e perm_res_o,
+
+  // VICTIM BUFFER VIEW
+  input logic [NumVb-1:0]            vb_valid_i,
+  input logic [NumVb-1:0][LineW-1:0] vb_line_i,
+
+  // LOAD KILL
+  input logic        ld_kill_valid_i,
+  input gl_ld_kill_t ld_kill_i,
+
+  // FILL ANSWERS
+  output logic         [NumPipes-1:0] fill_valid_o,
+  output gl_fill_rsp_t [NumPipes-1:0] fill_rsp_o,
+  input  logic         [NumPipes-1:0] fill_stop_i,
+
+  // REQ OUT
+  output logic         req_valid_o,
+  output gl_req_flit_t req_flit_o,
+  input  logic         req_stop_i,
+
+  // DAT IN
+  input  logic            dat_valid_i,
+  input  gl_dat_in_flit_t dat_flit_i,
+  output logic            dat_stop_o,
+
+  // COMP IN
+  input  logic            comp_valid_i,
+  input  gl_rsp_in_flit_t comp_flit_i,
+  output logic            comp_stop_o,
+
+  // COMPACK OUT
+  output logic             ack_valid_o,
+  output gl_rsp_out_flit_t ack_flit_o,
+  input  logic             ack_stop_i,
+
+  // INSTALL
+  output logic                      inst_valid_o,
+  output gl_install_t               inst_o,
+  input  logic                      inst_stop_i,
+  input  logic                      inst_done_i,
+  input  gl_inst_kind_e             inst_done_kind_i,
+  input  logic          [MshrW-1:0] inst_done_index_i,
+
+  // FILL BUFFER VIEW
+  output logic      [NumFb-1:0]               fb_valid_o,
+  output logic      [NumFb-1:0][   LineW-1:0] fb_line_o,
+  output gl_moesi_e [NumFb-1:0]               fb_state_o,
+  output logic      [NumFb-1:0][LineBits-1:0] fb_data_o,
+  input  logic                                fb_snoop_i,
+  input  logic      [MshrW-1:0]               fb_snoop_index_i,
+  input  gl_moesi_e                           fb_snoop_state_i,
+
+  // MSHR VIEW
+  output logic [NumMshr-1:0]            mshr_valid_o,
+  output logic [NumMshr-1:0][LineW-1:0] mshr_line_o,
+  output logic [NumMshr-1:0]            mshr_upgrade_o,
+  input  logic                          upg_convert_i,
+  input  logic [  MshrW-1:0]            upg_convert_index_i,
+
+  // WAKES
+  output logic [NumSt-1:0] st_wake_o,
+  output logic [NumSt-1:0] st_wake_err_o,
+  output logic             amo_wake_o,
+  output logic             amo_wake_err_o,
+
+  // STATUS AND ERRORS
+  output logic             busy_o,
+  output logic             err_fill_o,
+  output logic [LineW-1:0] err_fill_line_o,
+  output logic             err_proto_o,
+  input  logic             err_clear_i
+);
+
+  localparam int unsigned NumReq = NumPipes + 1;
+  localparam int unsigned NumPend = Cfg.NumPendMiss;
+  localparam int unsigned NumTgt = Cfg.NumTargets;
+  localparam int unsigned IdxW = $clog2(NumMshr);
+  localparam int unsigned SlotW = $clog2(NumTgt);
+  localparam int unsigned CntW = $clog2(NumTgt + 1);
+  localparam int unsigned PendIdxW = $clog2(NumPend);
+  localparam int unsigned PendCntW = $clog2(NumPend + 1);
+  localparam int unsigned FbIdxW = $clog2(NumFb);
+  localparam int unsigned StIdxW = $clog2(NumSt);
+  localparam int unsigned NumHand = NumFb + NumMshr;  // install and CompAck candidates
+  localparam int unsigned PickW = NumHand;
+  localparam int unsigned PickIdxW = $clog2(PickW);
+  localparam logic [PickW-1:0] PickOne = 1;
+
+  typedef enum logic [2:0] {
+    MsFree  = 3'd0,
+    MsSend  = 3'd1,  // read or upgrade waits for REQ
+    MsData  = 3'd2,  // waits for CompData
+    MsComp  = 3'd3,  // upgrade waits for Comp
+    MsGrant = 3'd4,  // upgrade granted, install not yet taken
+    MsInst  = 3'd5,  // upgrade install in the state pipe
+    MsAck   = 3'd6   // upgrade written, CompAck not yet sent
+  } mshr_state_e;
+
+  typedef struct packed {
+    gl_tgt_t [NumTgt-1:0] tgt;
+    logic [NumTgt-1:0]    dead;
+    logic [CntW-1:0]      count;
+  } tgt_list_t;
+
+  typedef struct packed {
+    logic [LineW-1:0] line;
+    gl_req_op_e       op;
+    logic             upgrade;  // waits for Comp, loads must retry
+    tgt_list_t        list;
+  } miss_t;
+
+  // HELPERS
+  function automatic logic kill_hits(logic valid, gl_ld_kill_t kill, gl_tgt_kind_e kind,
+                                     logic [LdIdW-1:0] id);
+    return valid && kind == TgtLoad && (id == kill.id || (kill.younger && ld_younger(id, kill.id)));
+  endfunction
+
+  // bit k is set when any bit below k is, by a log-depth prefix OR
+  function automatic logic [PickW-1:0] below_any(logic [PickW-1:0] vector);
+    logic [PickW-1:0] below;
+    below = vector << 1;
+    for (int unsigned step = 1; step < PickW; step = step * 2) below = below | (below << step);
+    return below;
+  endfunction
+
+  function automatic logic [PickW-1:0] rr_pick(logic [PickW-1:0] vector, logic [PickW-1:0] above);
+    logic [PickW-1:0] upper;
+    upper = vector & above;
+    if (upper == '0) upper = vector;
+    return upper & ~below_any(upper);
+  endfunction
+
+  function automatic logic [PickIdxW-1:0] index_of(logic [PickW-1:0] onehot);
+    logic [PickIdxW-1:0] index;
+    index = '0;
+    for (int unsigned k = 0; k < PickW; k++) begin
+      if (onehot[k]) index = index | PickIdxW'(k);
+    end
+    return index;
+  endfunction
+
+  // STATE
+  mshr_state_e [ NumMshr-1:0]               mshr_state_q;
+  mshr_state_e [ NumMshr-1:0]               mshr_state_d;
+  miss_t       [ NumMshr-1:0]               mshr_miss_q;
+  miss_t       [ NumMshr-1:0]               mshr_miss_d;
+  logic        [ NumMshr-1:0]               mshr_has_fb_q;
+  logic        [ NumMshr-1:0]               mshr_has_fb_d;
+  logic        [ NumMshr-1:0][  FbIdxW-1:0] mshr_fb_q;
+  logic        [ NumMshr-1:0][  FbIdxW-1:0] mshr_fb_d;
+  logic        [ NumMshr-1:0][NumBeats-1:0] mshr_beat_q;
+  logic        [ NumMshr-1:0][NumBeats-1:0] mshr_beat_d;
+
+  miss_t       [ NumPend-1:0]               pend_q;
+  miss_t       [ NumPend-1:0]               pend_d;
+  logic        [PendIdxW-1:0]               pend_head_q;
+  logic        [PendIdxW-1:0]               pend_head_d;
+  logic        [PendCntW-1:0]               pend_used_q;
+  logic        [PendCntW-1:0]               pend_used_d;
+
+  logic                                     req_lock_q;
+  logic        [    IdxW-1:0]               req_lock_index_q;
+  logic        [   PickW-1:0]               req_above_q;
+  logic                                     inst_lock_q;
+  logic        [PickIdxW-1:0]               inst_lock_index_q;
+  logic        [   PickW-1:0]               inst_above_q;
+  logic                                     ack_lock_q;
+  logic        [PickIdxW-1:0]               ack_lock_index_q;
+  logic        [   PickW-1:0]               ack_above_q;
+
+  logic        [   NumSt-1:0]               st_wake_q;
+  logic        [   NumSt-1:0]               st_wake_d;
+  logic        [   NumSt-1:0]               st_wake_err_q;
+  logic        [   NumSt-1:0]               st_wake_err_d;
+  logic                                     amo_wake_q;
+  logic                                     amo_wake_d;
+  logic                                     amo_wake_err_q;
+  logic                                     amo_wake_err_d;
+  logic                                     err_fill_q;
+  logic                                     err_fill_d;
+  logic        [   LineW-1:0]               err_fill_line_q;
+  logic        [   LineW-1:0]               err_fill_line_d;
+  logic                                     err_proto_q;
+  logic                                     err_proto_d;
+
+  // REQUESTS
+  logic        [  NumReq-1:0]               req_valid;
+  logic        [  NumReq-1:0][   LineW-1:0] req_line;
+  logic        [  NumReq-1:0]               req_load;
+  gl_req_op_e  [  NumReq-1:0]               req_op;
+  logic        [  NumReq-1:0]               req_upgrade;
+  gl_tgt_t     [  NumReq-1:0]               req_tgt;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      gl_miss_req_t miss;
+      if (r < NumPipes) begin
+        miss         = miss_req_i[r];
+        req_valid[r] = miss_valid_i[r];
+        req_load[r]  = 1'b1;
+      end else begin
+        miss         = perm_req_i;
+        req_valid[r] = perm_valid_i;
+        req_load[r]  = 1'b0;
+      end
+      req_line[r]    = miss.line;
+      req_upgrade[r] = miss.upgrade;
+      req_tgt[r]     = miss.tgt;
+      if (r < NumPipes) req_tgt[r].pipe = r[0];
+      if (miss.upgrade) req_op[r] = ReqUpgrade;
+      else if (miss.unique_req) req_op[r] = ReqReadUnique;
+      else req_op[r] = ReqReadShared;
+    end
+  end
+
+  // ENTRY STATUS
+  logic      [ NumMshr-1:0]            mshr_free;
+  logic      [ NumMshr-1:0]            mshr_busy;
+  logic      [ NumMshr-1:0]            mshr_open;
+  logic      [ NumMshr-1:0]            mshr_upgrade;
+  logic      [ NumMshr-1:0][LineW-1:0] mshr_line;
+  logic      [ NumMshr-1:0][ CntW-1:0] mshr_count;
+  logic      [ NumPend-1:0]            pend_valid;
+  logic      [ NumPend-1:0]            pend_upgrade;
+  logic      [ NumPend-1:0][LineW-1:0] pend_line;
+  logic      [ NumPend-1:0][ CntW-1:0] pend_count;
+  logic      [PendIdxW-1:0]            pend_tail;
+  logic      [   NumFb-1:0]            fb_free;
+  logic      [   NumFb-1:0]            fb_seen;  // open, full or installing
+  logic      [   NumFb-1:0]            fb_open;
+  logic      [   NumFb-1:0]            fb_full;
+  logic      [   NumFb-1:0]            fb_ack;
+  logic      [   NumFb-1:0][ IdxW-1:0] fb_txn;
+  logic      [   NumFb-1:0][ CntW-1:0] fb_count;
+  gl_moesi_e [   NumFb-1:0]            fb_inst_grant;
+  logic      [  FbIdxW-1:0]            fb_alloc_index;
+  logic                                fill_failed;
+  logic      [   NumSt-1:0]            fill_wake;
+  logic      [   NumSt-1:0]            fill_wake_err;
+  logic                                fill_amo_wake;
+  logic                                fill_amo_wake_err;
+
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      mshr_free[i] = mshr_state_q[i] == MsFree;
+      mshr_busy[i] = !mshr_free[i];
+      mshr_open[i]    = mshr_state_q[i] == MsSend || mshr_state_q[i] == MsComp ||
+          (mshr_state_q[i] == MsData && !mshr_has_fb_q[i]);
+      mshr_upgrade[i] = mshr_busy[i] && mshr_miss_q[i].upgrade;
+      mshr_line[i] = mshr_miss_q[i].line;
+      mshr_count[i] = mshr_miss_q[i].list.count;
+    end
+
+    for (int unsigned q = 0; q < NumPend; q++) begin
+      logic [PendIdxW:0] age;
+      age = (PendIdxW + 1)'(q) + (PendIdxW + 1)'(NumPend) - (PendIdxW + 1)'(pend_head_q);
+      if (age >= (PendIdxW + 1)'(NumPend)) age = age - (PendIdxW + 1)'(NumPend);
+      pend_valid[q]   = age < pend_used_q;
+      pend_upgrade[q] = pend_q[q].upgrade;
+      pend_line[q]    = pend_q[q].line;
+      pend_count[q]   = pend_q[q].list.count;
+    end
+    begin
+      logic [PendIdxW:0] tail;
+      tail = (PendIdxW + 1)'(pend_head_q) + pend_used_q;
+      if (tail >= (PendIdxW + 1)'(NumPend)) tail = tail - (PendIdxW + 1)'(NumPend);
+      pend_tail = PendIdxW'(tail);
+    end
+  end
+
+  // ALLOCATION
+  gl_miss_res_e [NumReq-1:0]            alloc_res;
+  logic         [NumReq-1:0]            to_mshr;
+  logic         [NumReq-1:0]            to_pend;
+  logic         [NumReq-1:0]            to_fb;
+  logic         [NumReq-1:0][ IdxW-1:0] to_index;
+  logic         [NumReq-1:0][SlotW-1:0] to_slot;
+  logic         [NumReq-1:0]            to_fresh;
+  logic         [  IdxW-1:0]            claim_index;
+  logic                                 pend_claim;
+
+  assign pend_claim = pend_used_q != '0 && |mshr_free;
+
+  gl_mshr_alloc #(
+    .Cfg(Cfg)
+  ) u_alloc (
+    .req_valid_i   (req_valid),
+    .req_line_i    (req_line),
+    .req_load_i    (req_load),
+    .mshr_free_i   (mshr_free),
+    .mshr_busy_i   (mshr_busy),
+    .mshr_open_i   (mshr_open),
+    .mshr_upgrade_i(mshr_upgrade),
+    .mshr_line_i   (mshr_line),
+    .mshr_count_i  (mshr_count),
+    .pend_valid_i  (pend_valid),
+    .pend_upgrade_i(pend_upgrade),
+    .pend_line_i   (pend_line),
+    .pend_count_i  (pend_count),
+    .pend_tail_i   (pend_tail),
+    .pend_used_i   (pend_used_q),
+    .pend_claim_i  (pend_claim),
+    .fb_valid_i    (fb_seen),
+    .fb_open_i     (fb_open),
+    .fb_line_i     (fb_line_o),
+    .fb_count_i    (fb_count),
+    .vb_valid_i    (vb_valid_i),
+    .vb_line_i     (vb_line_i),
+    .res_o         (alloc_res),
+    .to_mshr_o     (to_mshr),
+    .to_pend_o     (to_pend),
+    .to_fb_o       (to_fb),
+    .index_o       (to_index),
+    .slot_o        (to_slot),
+    .fresh_o       (to_fresh),
+    .claim_index_o (claim_index)
+  );
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPipes; p++) miss_res_o[p] = alloc_res[p];
+    perm_res_o = alloc_res[NumPipes];
+  end
+
+  // REQ OUT
+  logic [PickW-1:0] req_cand;
+  logic [PickW-1:0] req_onehot;
+  logic [ IdxW-1:0] req_index;
+  logic             req_fire;
+
+  always_comb begin
+    req_cand = '0;
+    for (int unsigned i = 0; i < NumMshr; i++) req_cand[i] = mshr_state_q[i] == MsSend;
+    req_onehot = rr_pick(req_cand, req_above_q);
+    req_index  = req_lock_q ? req_lock_index_q : IdxW'(index_of(req_onehot));
+  end
+
+  assign req_valid_o          = |req_cand;
+  assign req_flit_o.op        = mshr_miss_q[req_index].op;
+  assign req_flit_o.txn       = TxnW'(req_index);
+  assign req_flit_o.line      = mshr_miss_q[req_index].line;
+  assign req_flit_o.crit_beat = mshr_miss_q[req_index].list.tgt[0].offset[OffW-1];
+  assign req_fire             = req_valid_o && !req_stop_i;
+
+  // DAT IN
+  logic [  IdxW-1:0] dat_index;
+  logic              dat_beat;
+  logic              dat_expected;
+  logic              dat_needs_fb;
+  logic              dat_fire;
+  logic              dat_take;
+  logic              dat_last;
+  logic [FbIdxW-1:0] dat_fb;
+
+  always_comb begin
+    dat_index = dat_flit_i.txn[IdxW-1:0];
+    dat_beat = dat_flit_i.beat;
+    dat_expected = dat_flit_i.txn[TxnW-1:IdxW] == '0 && 32'(dat_index) < NumMshr &&
+        (mshr_state_q[dat_index] == MsData || mshr_state_q[dat_index] == MsComp) &&
+        !mshr_beat_q[dat_index][dat_beat];
+    dat_needs_fb = dat_expected && !mshr_has_fb_q[dat_index];
+    dat_last = dat_expected && mshr_beat_q[dat_index][!dat_beat];
+    dat_fb = dat_needs_fb ? fb_alloc_index : mshr_fb_q[dat_index];
+  end
+
+  // A first beat needs a free fill buffer line, and only a first beat is stopped for one;
+  // stopping a second beat too could deadlock with every line half filled.
+  assign dat_stop_o = dat_needs_fb && !(|fb_free);
+  assign dat_fire   = dat_valid_i && !dat_stop_o;
+  assign dat_take   = dat_fire && dat_expected;
+
+  // COMP IN
+  logic comp_take;
+  logic comp_bad;
+
+  assign comp_stop_o = 1'b0;
+
+  always_comb begin
+    logic [IdxW-1:0] index;
+    index = comp_flit_i.txn[IdxW-1:0];
+    comp_take = comp_valid_i && comp_flit_i.op == RspComp && comp_flit_i.txn[TxnW-1:IdxW] == '0 &&
+        32'(index) < NumMshr && mshr_state_q[index] == MsComp && !mshr_has_fb_q[index];
+    comp_bad = comp_valid_i && !comp_take;
+  end
+
+  // INSTALL OUT
+  logic [   PickW-1:0] inst_cand;
+  logic [   PickW-1:0] inst_onehot;
+  logic [PickIdxW-1:0] inst_sel;
+  logic                inst_fire;
+  logic                inst_fire_fill;
+  logic                inst_done_fill;
+
+  always_comb begin
+    inst_cand = '0;
+    for (int unsigned f = 0; f < NumFb; f++) inst_cand[f] = fb_full[f];
+    for (int unsigned i = 0; i < NumMshr; i++) inst_cand[NumFb+i] = mshr_state_q[i] == MsGrant;
+    inst_onehot = rr_pick(inst_cand, inst_above_q);
+    inst_sel    = inst_lock_q ? inst_lock_index_q : index_of(inst_onehot);
+
+    inst_o = '0;
+    if (32'(inst_sel) < NumFb) begin
+      inst_o.kind = InstFill;
+      inst_o.index[FbIdxW-1:0] = inst_sel[FbIdxW-1:0];
+      inst_o.line = fb_line_o[FbIdxW'(inst_sel)];
+      inst_o.grant = fb_inst_grant[FbIdxW'(inst_sel)];
+    end else begin
+      inst_o.kind  = InstUpgrade;
+      inst_o.index = MshrW'(32'(inst_sel) - NumFb);
+      inst_o.line  = mshr_miss_q[IdxW'(32'(inst_sel)-NumFb)].line;
+      inst_o.grant = MoesiM;
+    end
+  end
+
+  assign inst_valid_o = |inst_cand;
+  assign inst_fire = inst_valid_o && !inst_stop_i;
+  assign inst_fire_fill = inst_fire && 32'(inst_sel) < NumFb;
+  assign inst_done_fill = inst_done_i && inst_done_kind_i == InstFill &&
+      32'(inst_done_index_i) < NumFb;
+
+  // COMPACK OUT
+  logic [   PickW-1:0] ack_cand;
+  logic [   PickW-1:0] ack_onehot;
+  logic [PickIdxW-1:0] ack_sel;
+  logic                ack_fire;
+  logic                ack_fire_fill;
+
+  always_comb begin
+    // Fills go first, so an upgrade's CompAck never passes an older fill's on the same txn.
+    ack_cand = '0;
+    for (int unsigned f = 0; f < NumFb; f++) ack_cand[f] = fb_ack[f];
+    if (!(|fb_ack) || ack_lock_q) begin
+      for (int unsigned i = 0; i < NumMshr; i++) ack_cand[NumFb+i] = mshr_state_q[i] == MsAck;
+    end
+    ack_onehot       = rr_pick(ack_cand, ack_above_q);
+    ack_sel          = ack_lock_q ? ack_lock_index_q : index_of(ack_onehot);
+
+    ack_flit_o       = '0;
+    ack_flit_o.op    = RspCompAck;
+    ack_flit_o.state = MoesiI;
+    if (32'(ack_sel) < NumFb) ack_flit_o.id = SnpIdW'(fb_txn[FbIdxW'(ack_sel)]);
+    else ack_flit_o.id = SnpIdW'(32'(ack_sel) - NumFb);
+  end
+
+  assign ack_valid_o   = |ack_cand;
+  assign ack_fire      = ack_valid_o && !ack_stop_i;
+  assign ack_fire_fill = ack_fire && 32'(ack_sel) < NumFb;
+
+  // FREES AND QUEUE HEAD
+  logic            fill_free;  // last beat frees the MSHR
+  logic            ack_free;  // upgrade CompAck frees the MSHR
+  logic [IdxW-1:0] ack_free_index;
+  logic            head_move;
+  logic [IdxW-1:0] head_index;
+
+  always_comb begin
+    fill_free      = dat_take && dat_last;
+    ack_free       = ack_fire && 32'(ack_sel) >= NumFb;
+    ack_free_index = IdxW'(32'(ack_sel) - NumFb);
+    head_move      = pend_used_q != '0 && (pend_claim || fill_free || ack_free);
+    if (pend_claim) head_index = claim_index;
+    else if (fill_free) head_index = dat_index;
+    else head_index = ack_free_index;
+  end
+
+  // PENDING-MISS QUEUE
+  always_comb begin
+    logic [PendCntW-1:0] num_new;
+    logic [PendIdxW-1:0] slot;
+    pend_d  = pend_q;
+    num_new = '0;
+    slot    = '0;
+    for (int unsigned q = 0; q < NumPend; q++) begin
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        if (kill_hits(
+                ld_kill_valid_i, ld_kill_i, pend_q[q].list.tgt[t].kind, pend_q[q].list.tgt[t].id
+            ))
+          pend_d[q].list.dead[t] = 1'b1;
+      end
+    end
+
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      if (to_pend[r]) begin
+        slot = PendIdxW'(to_index[r]);
+        if (to_fresh[r]) begin
+          pend_d[slot].line      = req_line[r];
+          pend_d[slot].op        = req_op[r];
+          pend_d[slot].upgrade   = req_upgrade[r];
+          pend_d[slot].list.dead = '0;
+          num_new                = num_new + 1'b1;
+        end
+        pend_d[slot].list.tgt[to_slot[r]] = req_tgt[r];
+        pend_d[slot].list.dead[to_slot[r]] =
+            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt[r].kind, req_tgt[r].id);
+        pend_d[slot].list.count = CntW'(to_slot[r]) + 1'b1;
+      end
+    end
+
+    pend_used_d = pend_used_q + num_new - PendCntW'(head_move);
+    pend_head_d = pend_head_q;
+    if (head_move) begin
+      if (32'(pend_head_q) == NumPend - 1) pend_head_d = '0;
+      else pend_head_d = pend_head_q + 1'b1;
+    end
+  end
+
+  // QUEUE HEAD TAKING AN MSHR
+  // The head is copied from its register with this cycle's kills and merges, so requests
+  // merging into it do not pass through the queue's own next state.
+  miss_t head_miss;
+
+  always_comb begin
+    head_miss = pend_q[pend_head_q];
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      if (kill_hits(
+              ld_kill_valid_i, ld_kill_i, head_miss.list.tgt[t].kind, head_miss.list.tgt[t].id
+          ))
+        head_miss.list.dead[t] = 1'b1;
+    end
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      if (to_pend[r] && PendIdxW'(to_index[r]) == pend_head_q) begin
+        head_miss.list.tgt[to_slot[r]] = req_tgt[r];
+        head_miss.list.dead[to_slot[r]] =
+            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt[r].kind, req_tgt[r].id);
+        head_miss.list.count = CntW'(to_slot[r]) + 1'b1;
+      end
+    end
+  end
+
+  // MSHRS
+  always_comb begin
+    mshr_state_d  = mshr_state_q;
+    mshr_miss_d   = mshr_miss_q;
+    mshr_has_fb_d = mshr_has_fb_q;
+    mshr_fb_d     = mshr_fb_q;
+    mshr_beat_d   = mshr_beat_q;
+
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        if (kill_hits(
+                ld_kill_valid_i,
+                ld_kill_i,
+                mshr_miss_q[i].list.tgt[t].kind,
+                mshr_miss_q[i].list.tgt[t].id
+            ))
+          mshr_miss_d[i].list.dead[t] = 1'b1;
+      end
+
+      // A convert keeps the op of a request on REQ, because it must stay stable there;
+      // the home answers an Upgrade from a non-holder with CompData anyway.
+      if (upg_convert_i && 32'(upg_convert_index_i) == i) begin
+        if (mshr_state_q[i] == MsSend) begin
+          mshr_miss_d[i].upgrade = 1'b0;
+          if (!(req_valid_o && req_index == IdxW'(i))) mshr_miss_d[i].op = ReqReadUnique;
+        end else if (mshr_state_q[i] == MsComp) begin
+          mshr_miss_d[i].upgrade = 1'b0;
+          mshr_state_d[i]        = MsData;
+        end
+      end
+
+      if (req_fire && req_index == IdxW'(i))
+        mshr_state_d[i] = mshr_miss_d[i].upgrade ? MsComp : MsData;
+
+      // CompData for an upgrade converts it as well
+      if (dat_take && dat_index == IdxW'(i)) begin
+        mshr_miss_d[i].upgrade = 1'b0;
+        mshr_beat_d[i][dat_beat] = 1'b1;
+        mshr_has_fb_d[i] = 1'b1;
+        mshr_fb_d[i] = dat_fb;
+        mshr_state_d[i] = dat_last ? MsFree : MsData;
+      end
+
+      if (comp_take && comp_flit_i.txn[IdxW-1:0] == IdxW'(i)) mshr_state_d[i] = MsGrant;
+      if (inst_fire && 32'(inst_sel) == NumFb + i) mshr_state_d[i] = MsInst;
+      if (inst_done_i && inst_done_kind_i == InstUpgrade && 32'(inst_done_index_i) == i &&
+          mshr_state_q[i] == MsInst)
+        mshr_state_d[i] = MsAck;
+      if (ack_free && ack_free_index == IdxW'(i)) mshr_state_d[i] = MsFree;
+
+      if (head_move && head_index == IdxW'(i)) begin
+        mshr_state_d[i] = MsSend;
+        mshr_miss_d[i]  = head_miss;
+      end
+
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        if (to_mshr[r] && to_index[r] == IdxW'(i)) begin
+          if (to_fresh[r]) begin
+            mshr_state_d[i]          = MsSend;
+            mshr_miss_d[i].line      = req_line[r];
+            mshr_miss_d[i].op        = req_op[r];
+            mshr_miss_d[i].upgrade   = req_upgrade[r];
+            mshr_miss_d[i].list.dead = '0;
+          end
+          mshr_miss_d[i].list.tgt[to_slot[r]] = req_tgt[r];
+          mshr_miss_d[i].list.dead[to_slot[r]] =
+              kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt[r].kind, req_tgt[r].id);
+          mshr_miss_d[i].list.count = CntW'(to_slot[r]) + 1'b1;
+        end
+      end
+
+      if (mshr_state_d[i] == MsFree || mshr_state_d[i] == MsSend) begin
+        mshr_has_fb_d[i] = 1'b0;
+        mshr_beat_d[i]   = '0;
+      end
+    end
+  end
+
+  // LIST HANDED TO THE FILL BUFFER
+  // A first beat never meets an allocation or a queue head in its own MSHR, so its list is
+  // built from the registered entry and this cycle's merges, off the allocation path.
+  gl_tgt_t [NumTgt-1:0] beat_tgt;
+  logic    [NumTgt-1:0] beat_dead;
+  logic    [  CntW-1:0] beat_count;
+
+  always_comb begin
+    beat_tgt   = mshr_miss_q[dat_index].list.tgt;
+    beat_dead  = mshr_miss_q[dat_index].list.dead;
+    beat_count = mshr_miss_q[dat_index].list.count;
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      if (kill_hits(ld_kill_valid_i, ld_kill_i, beat_tgt[t].kind, beat_tgt[t].id))
+        beat_dead[t] = 1'b1;
+    end
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      if (to_mshr[r] && to_index[r] == dat_index) begin
+        beat_tgt[to_slot[r]] = req_tgt[r];
+        beat_dead[to_slot[r]] =
+            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt[r].kind, req_tgt[r].id);
+        beat_count = CntW'(to_slot[r]) + 1'b1;
+      end
+    end
+  end
+
+  // FILL BUFFER
+  gl_mshr_fill #(
+    .Cfg(Cfg)
+  ) u_fill (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .beat_valid_i     (dat_take),
+    .beat_first_i     (dat_needs_fb),
+    .beat_last_i      (dat_last),
+    .beat_entry_i     (dat_fb),
+    .beat_txn_i       (dat_index),
+    .beat_line_i      (mshr_miss_q[dat_index].line),
+    .beat_tgt_i       (beat_tgt),
+    .beat_dead_i      (beat_dead),
+    .beat_count_i     (beat_count),
+    .beat_i           (dat_beat),
+    .beat_grant_i     (dat_flit_i.grant),
+    .beat_error_i     (dat_flit_i.error),
+    .beat_data_i      (dat_flit_i.data),
+    .alloc_entry_o    (fb_alloc_index),
+    .line_failed_o    (fill_failed),
+    .merge_i          (to_fb),
+    .merge_entry_i    (to_index),
+    .merge_slot_i     (to_slot),
+    .merge_tgt_i      (req_tgt),
+    .ld_kill_valid_i  (ld_kill_valid_i),
+    .ld_kill_i        (ld_kill_i),
+    .inst_fire_i      (inst_fire_fill),
+    .inst_entry_i     (inst_sel[FbIdxW-1:0]),
+    .inst_done_i      (inst_done_fill),
+    .inst_done_entry_i(inst_done_index_i[FbIdxW-1:0]),
+    .ack_fire_i       (ack_fire_fill),
+    .ack_entry_i      (ack_sel[FbIdxW-1:0]),
+    .fb_snoop_i       (fb_snoop_i),
+    .fb_snoop_index_i (fb_snoop_index_i),
+    .fb_snoop_state_i (fb_snoop_state_i),
+    .free_o           (fb_free),
+    .seen_o           (fb_seen),
+    .open_o           (fb_open),
+    .full_o           (fb_full),
+    .ack_o            (fb_ack),
+    .txn_o            (fb_txn),
+    .count_o          (fb_count),
+    .inst_grant_o     (fb_inst_grant),
+    .fb_valid_o       (fb_valid_o),
+    .fb_line_o        (fb_line_o),
+    .fb_state_o       (fb_state_o),
+    .fb_data_o        (fb_data_o),
+    .fill_valid_o     (fill_valid_o),
+    .fill_rsp_o       (fill_rsp_o),
+    .fill_stop_i      (fill_stop_i),
+    .st_wake_o        (fill_wake),
+    .st_wake_err_o    (fill_wake_err),
+    .amo_wake_o       (fill_amo_wake),
+    .amo_wake_err_o   (fill_amo_wake_err)
+  );
+
+  // WAKES AND ERRORS
+  logic [IdxW-1:0] done_index;
+
+  assign done_index = inst_done_index_i[IdxW-1:0];
+
+  always_comb begin
+    st_wake_d      = fill_wake;
+    st_wake_err_d  = fill_wake_err;
+    amo_wake_d     = fill_amo_wake;
+    amo_wake_err_d = fill_amo_wake_err;
+    if (inst_done_i && inst_done_kind_i == InstUpgrade && 32'(inst_done_index_i) < NumMshr &&
+        mshr_state_q[done_index] == MsInst) begin
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        if (t < 32'(mshr_miss_q[done_index].list.count)) begin
+          if (mshr_miss_q[done_index].list.tgt[t].kind == TgtStore &&
+              32'(mshr_miss_q[done_index].list.tgt[t].id) < NumSt)
+            st_wake_d[mshr_miss_q[done_index].list.tgt[t].id[StIdxW-1:0]] = 1'b1;
+          if (mshr_miss_q[done_index].list.tgt[t].kind == TgtAmo) amo_wake_d = 1'b1;
+        end
+      end
+    end
+
+    err_fill_d      = err_fill_q;
+    err_fill_line_d = err_fill_line_q;
+    err_proto_d     = err_proto_q;
+    if (err_clear_i) begin
+      err_fill_d  = 1'b0;
+      err_proto_d = 1'b0;
+    end
+    if (fill_failed && !(err_fill_q && !err_clear_i)) begin
+      err_fill_d      = 1'b1;
+      err_fill_line_d = mshr_miss_q[dat_index].line;
+    end
+    if ((dat_fire && !dat_expected) || comp_bad) err_proto_d = 1'b1;
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumMshr; i++) mshr_state_q[i] <= MsFree;
+      mshr_has_fb_q     <= '0;
+      mshr_beat_q       <= '0;
+      pend_head_q       <= '0;
+      pend_used_q       <= '0;
+      mshr_fb_q         <= '0;
+      req_lock_q        <= 1'b0;
+      req_lock_index_q  <= '0;
+      req_above_q       <= '0;
+      inst_lock_q       <= 1'b0;
+      inst_lock_index_q <= '0;
+      inst_above_q      <= '0;
+      ack_lock_q        <= 1'b0;
+      ack_lock_index_q  <= '0;
+      ack_above_q       <= '0;
+      st_wake_q         <= '0;
+      st_wake_err_q     <= '0;
+      amo_wake_q        <= 1'b0;
+      amo_wake_err_q    <= 1'b0;
+      err_fill_q        <= 1'b0;
+      err_fill_line_q   <= '0;
+      err_proto_q       <= 1'b0;
+    end else begin
+      mshr_state_q     <= mshr_state_d;
+      mshr_has_fb_q    <= mshr_has_fb_d;
+      mshr_beat_q      <= mshr_beat_d;
+      pend_head_q      <= pend_head_d;
+      pend_used_q      <= pend_used_d;
+      mshr_fb_q        <= mshr_fb_d;
+      req_lock_q       <= req_valid_o && req_stop_i;
+      req_lock_index_q <= req_index;
+      if (req_fire) req_above_q <= below_any(PickOne << req_index);
+      inst_lock_q       <= inst_valid_o && inst_stop_i;
+      inst_lock_index_q <= inst_sel;
+      if (inst_fire) inst_above_q <= below_any(PickOne << inst_sel);
+      ack_lock_q       <= ack_valid_o && ack_stop_i;
+      ack_lock_index_q <= ack_sel;
+      if (ack_fire) ack_above_q <= below_any(PickOne << ack_sel);
+      st_wake_q       <= st_wake_d;
+      st_wake_err_q   <= st_wake_err_d;
+      amo_wake_q      <= amo_wake_d;
+      amo_wake_err_q  <= amo_wake_err_d;
+      err_fill_q      <= err_fill_d;
+      err_fill_line_q <= err_fill_line_d;
+      err_proto_q     <= err_proto_d;
+    end
+  end
+
+  // Payload flops carry no reset: every use is qualified by a state that is reset.
+  always_ff @(posedge clk_i) begin
+    mshr_miss_q <= mshr_miss_d;
+    pend_q      <= pend_d;
+  end
+
+  // VIEWS AND STATUS
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      mshr_valid_o[i]   = mshr_busy[i];
+      mshr_line_o[i]    = mshr_miss_q[i].line;
+      mshr_upgrade_o[i] = mshr_upgrade[i];
+    end
+  end
+
+  assign busy_o          = (|mshr_busy) || pend_used_q != '0 || !(&fb_free) || (|fill_valid_o);
+  assign st_wake_o       = st_wake_q;
+  assign st_wake_err_o   = st_wake_err_q;
+  assign amo_wake_o      = amo_wake_q;
+  assign amo_wake_err_o  = amo_wake_err_q;
+  assign err_fill_o      = err_fill_q;
+  assign err_fill_line_o = err_fill_line_q;
+  assign err_proto_o     = err_proto_q;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  logic line_clash;
+  logic list_overflow;
+
+  always_comb begin
+    line_clash    = 1'b0;
+    list_overflow = 1'b0;
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      if (mshr_busy[i] && 32'(mshr_count[i]) > NumTgt) list_overflow = 1'b1;
+      for (int unsigned j = i + 1; j < NumMshr; j++) begin
+        if (mshr_busy[i] && mshr_busy[j] && mshr_line[i] == mshr_line[j]) line_clash = 1'b1;
+      end
+      for (int unsigned q = 0; q < NumPend; q++) begin
+        if (mshr_busy[i] && pend_valid[q] && mshr_line[i] == pend_line[q]) line_clash = 1'b1;
+      end
+      for (int unsigned f = 0; f < NumFb; f++) begin
+        if (mshr_busy[i] && fb_valid_o[f] && mshr_line[i] == fb_line_o[f]) line_clash = 1'b1;
+      end
+    end
+    for (int unsigned q = 0; q < NumPend; q++) begin
+      if (pend_valid[q] && 32'(pend_count[q]) > NumTgt) list_overflow = 1'b1;
+      for (int unsigned k = q + 1; k < NumPend; k++) begin
+        if (pend_valid[q] && pend_valid[k] && pend_line[q] == pend_line[k]) line_clash = 1'b1;
+      end
+      for (int unsigned f = 0; f < NumFb; f++) begin
+        if (pend_valid[q] && fb_seen[f] && pend_line[q] == fb_line_o[f]) line_clash = 1'b1;
+      end
+    end
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      for (int unsigned g = f + 1; g < NumFb; g++) begin
+        if (fb_seen[f] && fb_seen[g] && fb_line_o[f] == fb_line_o[g]) line_clash = 1'b1;
+      end
+    end
+  end
+
+  // one holder per line, bounded lists and queue
+  a_line_unique :
+  assert property (!line_clash);
+  a_list_bound :
+  assert property (!list_overflow);
+  a_pend_bound :
+  assert property (32'(pend_used_q) <= NumPend);
+  a_head_req_next :
+  assert property (head_move |=> req_valid_o);
+
+  // one-hot picks
+  a_req_onehot :
+  assert property ($onehot0(req_onehot));
+  a_inst_onehot :
+  assert property ($onehot0(inst_onehot));
+  a_ack_onehot :
+  assert property ($onehot0(ack_onehot));
+  a_req_lock :
+  assert property (req_lock_q |-> req_cand[PickIdxW'(req_lock_index_q)]);
+  a_inst_lock :
+  assert property (inst_lock_q |-> inst_cand[inst_lock_index_q]);
+  a_ack_lock :
+  assert property (ack_lock_q |-> ack_cand[ack_lock_index_q]);
+
+  // outbound handshakes hold until taken
+  a_req_stable :
+  assert property (req_valid_o && req_stop_i |=> req_valid_o && $stable(req_flit_o));
+  a_inst_stable :
+  assert property (inst_valid_o && inst_stop_i |=> inst_valid_o && $stable(inst_o));
+  a_ack_stable :
+  assert property (ack_valid_o && ack_stop_i |=> ack_valid_o && $stable(ack_flit_o));
+
+  for (genvar r = 0; r < NumReq; r++) begin : gen_req_checks
+    a_one_dest :
+    assert property ($onehot0({to_mshr[r], to_pend[r], to_fb[r]}));
+    a_retry_no_dest :
+    assert property (req_valid[r] |->
+        ((alloc_res[r] == MissRetry) == !(to_mshr[r] || to_pend[r] || to_fb[r])));
+  end
+
+  // state pipe completes only what it was given, fills are checked in the fill buffer
+  a_inst_done_known :
+  assert property (inst_done_i |-> inst_done_fill ||
+      (inst_done_kind_i == InstUpgrade && 32'(inst_done_index_i) < NumMshr &&
+       mshr_state_q[inst_done_index_i[IdxW-1:0]] == MsInst));
+
+  // Unexpected fabric flits are dropped and flagged; error-injection tests define
+  // GL_MSHR_NO_PROTO_ASSERT so that the flag can be checked instead.
+`ifndef GL_MSHR_NO_PROTO_ASSERT
+  a_dat_expected :
+  assert property (!(dat_fire && !dat_expected))
+  else $error("CompData beat for a free MSHR or an unknown txn");
+  a_comp_expected :
+  assert property (!comp_bad)
+  else $error("Comp for an MSHR that waits for none");
+`endif
+`endif
+
+endmodule

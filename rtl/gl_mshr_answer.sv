@@ -1,0 +1,134 @@
+// Fill answers of one load pipe: round-robin pick of a ready target and its word from the fill buffer.
+module gl_mshr_answer
+  import gl_pkg::*;
+#(
+  parameter gl_cfg_t Cfg = GlCfgLarge,
+  localparam int unsigned NumFb = Cfg.NumFillBuf,
+  localparam int unsigned NumTgt = Cfg.NumTargets,
+  localparam int unsigned NumAns = NumFb * NumTgt
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // READY TARGETS AND THEIR LINES
+  input  logic    [NumAns-1:0]               ready_i,    // beat in, live, not yet answered
+  input  gl_tgt_t [NumAns-1:0]               tgt_i,
+  input  logic    [ NumFb-1:0][LineBits-1:0] fb_data_i,
+  input  logic    [ NumFb-1:0][NumBeats-1:0] fb_err_i,
+  output logic    [NumAns-1:0]               taken_o,
+
+  // LOAD KILL
+  input logic        ld_kill_valid_i,
+  input gl_ld_kill_t ld_kill_i,
+
+  // ANSWER TO THE PIPE
+  output logic         fill_valid_o,
+  output gl_fill_rsp_t fill_rsp_o,
+  input  logic         fill_stop_i
+);
+
+  logic                      valid_q;
+  logic                      valid_d;
+  gl_fill_rsp_t              rsp_q;
+  gl_fill_rsp_t              rsp_d;
+  logic         [NumAns-1:0] above_q;  // candidates after the last winner
+  logic         [NumAns-1:0] above_d;
+  logic         [NumAns-1:0] pick;
+  logic                      killed;
+  logic                      load;
+
+  // ROUND-ROBIN PICK
+  // bit k is set when any bit below k is, by a log-depth prefix OR
+  function automatic logic [NumAns-1:0] below_any(logic [NumAns-1:0] vector);
+    logic [NumAns-1:0] below;
+    below = vector << 1;
+    for (int unsigned step = 1; step < NumAns; step = step * 2) below = below | (below << step);
+    return below;
+  endfunction
+
+  always_comb begin
+    logic [NumAns-1:0] upper;
+    upper = ready_i & above_q;
+    if (upper == '0) upper = ready_i;
+    pick    = upper & ~below_any(upper);
+    above_d = (ready_i != '0) ? below_any(pick) : above_q;
+  end
+
+  // OUTPUT REGISTER
+  // A kill removes a waiting answer: the anti-token meets the token in this register.
+  assign killed = valid_q && ld_kill_valid_i &&
+      (rsp_q.id == ld_kill_i.id || (ld_kill_i.younger && ld_younger(
+      rsp_q.id, ld_kill_i.id
+  )));
+  assign load = !valid_q || !fill_stop_i || killed;
+
+  // The picked target and its entry are selected first by AND-OR, then one word is read
+  // from that line, to avoid a word multiplexer per candidate.
+  gl_tgt_t                picked;
+  logic    [   NumFb-1:0] picked_entry;
+  logic    [LineBits-1:0] picked_line;
+  logic    [NumBeats-1:0] picked_err;
+
+  always_comb begin
+    picked       = '0;
+    picked_entry = '0;
+    picked_line  = '0;
+    picked_err   = '0;
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        picked          = picked | ({$bits(gl_tgt_t) {pick[f*NumTgt+t]}} & tgt_i[f*NumTgt+t]);
+        picked_entry[f] = picked_entry[f] | pick[f*NumTgt+t];
+      end
+      picked_line = picked_line | ({LineBits{picked_entry[f]}} & fb_data_i[f]);
+      picked_err  = picked_err | ({NumBeats{picked_entry[f]}} & fb_err_i[f]);
+    end
+  end
+
+  always_comb begin
+    valid_d = valid_q;
+    rsp_d   = rsp_q;
+    taken_o = '0;
+    if (load) begin
+      valid_d      = ready_i != '0;
+      rsp_d.id     = picked.id;
+      rsp_d.word   = picked_line[{picked.offset[OffW-1:3], 6'd0}+:WordW];
+      rsp_d.offset = picked.offset[2:0];
+      rsp_d.size   = picked.size;
+      rsp_d.sign   = picked.sign;
+      rsp_d.error  = picked_err[picked.offset[OffW-1]];
+      taken_o      = pick;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      above_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      if (load) above_q <= above_d;
+    end
+  end
+
+  // answer payload, qualified by valid_q
+  always_ff @(posedge clk_i) begin
+    rsp_q <= rsp_d;
+  end
+
+  assign fill_valid_o = valid_q;
+  assign fill_rsp_o   = rsp_q;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_pick_onehot :
+  assert property ($onehot0(pick));
+  a_pick_ready :
+  assert property ((pick & ~ready_i) == '0);
+  // a kill may withdraw a stopped answer
+  a_answer_stable :
+  assert property (fill_valid_o && fill_stop_i && !killed |=> fill_valid_o && $stable(fill_rsp_o));
+`endif
+
+endmodule

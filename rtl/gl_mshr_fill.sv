@@ -1,0 +1,368 @@
+// Fill buffer: received lines with their targets until installed and answered.
+module gl_mshr_fill
+  import gl_pkg::*;
+#(
+  parameter gl_cfg_t Cfg = GlCfgLarge,
+  localparam int unsigned NumPipes = Cfg.NumLdPipes,
+  localparam int unsigned NumReq = NumPipes + 1,
+  localparam int unsigned NumFb = Cfg.NumFillBuf,
+  localparam int unsigned NumTgt = Cfg.NumTargets,
+  localparam int unsigned NumSt = Cfg.NumStBuf,
+  localparam int unsigned IdxW = $clog2(Cfg.NumMshr),
+  localparam int unsigned FbIdxW = $clog2(NumFb),
+  localparam int unsigned SlotW = $clog2(NumTgt),
+  localparam int unsigned CntW = $clog2(NumTgt + 1)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // BEATS FROM DAT IN
+  input  logic                   beat_valid_i,   // an expected beat transfers
+  input  logic                   beat_first_i,   // takes a free entry
+  input  logic                   beat_last_i,
+  input  logic      [FbIdxW-1:0] beat_entry_i,
+  input  logic      [  IdxW-1:0] beat_txn_i,
+  input  logic      [ LineW-1:0] beat_line_i,
+  input  gl_tgt_t   [NumTgt-1:0] beat_tgt_i,     // handed over by the MSHR
+  input  logic      [NumTgt-1:0] beat_dead_i,
+  input  logic      [  CntW-1:0] beat_count_i,
+  input  logic                   beat_i,         // beat index in the line
+  input  gl_moesi_e              beat_grant_i,
+  input  logic                   beat_error_i,
+  input  logic      [ BeatW-1:0] beat_data_i,
+  output logic      [FbIdxW-1:0] alloc_entry_o,
+  output logic                   line_failed_o,  // this last beat ends a failed fill
+
+  // MERGES
+  input logic    [NumReq-1:0]            merge_i,
+  input logic    [NumReq-1:0][ IdxW-1:0] merge_entry_i,
+  input logic    [NumReq-1:0][SlotW-1:0] merge_slot_i,
+  input gl_tgt_t [NumReq-1:0]            merge_tgt_i,
+
+  // LOAD KILL
+  input logic        ld_kill_valid_i,
+  input gl_ld_kill_t ld_kill_i,
+
+  // STATE PIPE AND COMPACK
+  input logic                   inst_fire_i,
+  input logic      [FbIdxW-1:0] inst_entry_i,
+  input logic                   inst_done_i,
+  input logic      [FbIdxW-1:0] inst_done_entry_i,
+  input logic                   ack_fire_i,
+  input logic      [FbIdxW-1:0] ack_entry_i,
+  input logic                   fb_snoop_i,
+  input logic      [ MshrW-1:0] fb_snoop_index_i,
+  input gl_moesi_e              fb_snoop_state_i,
+
+  // ENTRY STATUS
+  output logic      [NumFb-1:0]           free_o,
+  output logic      [NumFb-1:0]           seen_o,       // open, full or installing
+  output logic      [NumFb-1:0]           open_o,
+  output logic      [NumFb-1:0]           full_o,
+  output logic      [NumFb-1:0]           ack_o,        // CompAck owed
+  output logic      [NumFb-1:0][IdxW-1:0] txn_o,
+  output logic      [NumFb-1:0][CntW-1:0] count_o,
+  output gl_moesi_e [NumFb-1:0]           inst_grant_o, // as received
+
+  // FILL BUFFER VIEW
+  output logic      [NumFb-1:0]               fb_valid_o,
+  output logic      [NumFb-1:0][   LineW-1:0] fb_line_o,
+  output gl_moesi_e [NumFb-1:0]               fb_state_o,
+  output logic      [NumFb-1:0][LineBits-1:0] fb_data_o,
+
+  // FILL ANSWERS
+  output logic         [NumPipes-1:0] fill_valid_o,
+  output gl_fill_rsp_t [NumPipes-1:0] fill_rsp_o,
+  input  logic         [NumPipes-1:0] fill_stop_i,
+
+  // WAKES, REGISTERED BY THE PARENT
+  output logic [NumSt-1:0] st_wake_o,
+  output logic [NumSt-1:0] st_wake_err_o,
+  output logic             amo_wake_o,
+  output logic             amo_wake_err_o
+);
+
+  localparam int unsigned NumAns = NumFb * NumTgt;
+  localparam int unsigned StIdxW = $clog2(NumSt);
+
+  typedef enum logic [2:0] {
+    FbFree  = 3'd0,
+    FbOpen  = 3'd1,  // first beat in, MSHR still owns the line
+    FbFull  = 3'd2,  // both beats in, install not yet taken
+    FbInst  = 3'd3,  // install in the state pipe
+    FbDrain = 3'd4   // installed or failed, answers and CompAck may remain
+  } fb_state_e;
+
+  function automatic logic kill_hits(logic valid, gl_ld_kill_t kill, gl_tgt_kind_e kind,
+                                     logic [LdIdW-1:0] id);
+    return valid && kind == TgtLoad && (id == kill.id || (kill.younger && ld_younger(id, kill.id)));
+  endfunction
+
+  // STATE
+  fb_state_e [NumFb-1:0]               st_q;
+  fb_state_e [NumFb-1:0]               st_d;
+  logic      [NumFb-1:0][   LineW-1:0] line_q;
+  logic      [NumFb-1:0][   LineW-1:0] line_d;
+  logic      [NumFb-1:0][LineBits-1:0] data_q;
+  logic      [NumFb-1:0][LineBits-1:0] data_d;
+  gl_moesi_e [NumFb-1:0]               grant_q;  // lowered by snoops
+  gl_moesi_e [NumFb-1:0]               grant_d;
+  gl_moesi_e [NumFb-1:0]               inst_grant_q;
+  gl_moesi_e [NumFb-1:0]               inst_grant_d;
+  logic      [NumFb-1:0][NumBeats-1:0] beat_q;
+  logic      [NumFb-1:0][NumBeats-1:0] beat_d;
+  logic      [NumFb-1:0][NumBeats-1:0] err_q;
+  logic      [NumFb-1:0][NumBeats-1:0] err_d;
+  logic      [NumFb-1:0][    IdxW-1:0] txn_q;
+  logic      [NumFb-1:0][    IdxW-1:0] txn_d;
+  logic      [NumFb-1:0]               ack_q;
+  logic      [NumFb-1:0]               ack_d;
+  gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_q;
+  gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_d;
+  logic      [NumFb-1:0][  NumTgt-1:0] dead_q;
+  logic      [NumFb-1:0][  NumTgt-1:0] dead_d;
+  logic      [NumFb-1:0][    CntW-1:0] count_q;
+  logic      [NumFb-1:0][    CntW-1:0] count_d;
+  logic      [NumFb-1:0][  NumTgt-1:0] done_q;  // answered
+  logic      [NumFb-1:0][  NumTgt-1:0] done_d;
+
+  // ENTRY STATUS
+  always_comb begin
+    alloc_entry_o = '0;
+    for (int f = NumFb - 1; f >= 0; f--) begin
+      if (st_q[f] == FbFree) alloc_entry_o = FbIdxW'(f);
+    end
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      free_o[f]       = st_q[f] == FbFree;
+      open_o[f]       = st_q[f] == FbOpen;
+      full_o[f]       = st_q[f] == FbFull;
+      seen_o[f]       = st_q[f] == FbOpen || st_q[f] == FbFull || st_q[f] == FbInst;
+      fb_valid_o[f]   = st_q[f] == FbFull || st_q[f] == FbInst;
+      fb_line_o[f]    = line_q[f];
+      fb_state_o[f]   = grant_q[f];
+      fb_data_o[f]    = data_q[f];
+      inst_grant_o[f] = inst_grant_q[f];
+      ack_o[f]        = ack_q[f];
+      txn_o[f]        = txn_q[f];
+      count_o[f]      = count_q[f];
+    end
+  end
+
+  // FILL ANSWERS
+  logic    [NumPipes-1:0][NumAns-1:0] ans_ready;
+  logic    [NumPipes-1:0][NumAns-1:0] ans_taken_pipe;
+  gl_tgt_t [  NumAns-1:0]             ans_tgt;
+  logic    [  NumAns-1:0]             ans_taken;
+  logic    [   NumFb-1:0]             answers_left;
+
+  // The kill of this cycle is filtered here and marks the target dead for the next.
+  always_comb begin
+    answers_left = '0;
+    ans_ready    = '0;
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        logic waiting;
+        ans_tgt[f*NumTgt+t] = tgt_q[f][t];
+        waiting = st_q[f] != FbFree && t < 32'(count_q[f]) && tgt_q[f][t].kind == TgtLoad &&
+            !dead_q[f][t] && !done_q[f][t];
+        if (waiting) answers_left[f] = 1'b1;
+        for (int unsigned p = 0; p < NumPipes; p++) begin
+          ans_ready[p][f*NumTgt+t] = waiting && 32'(tgt_q[f][t].pipe) == p &&
+              beat_q[f][tgt_q[f][t].offset[OffW-1]] &&
+              !kill_hits(ld_kill_valid_i, ld_kill_i, tgt_q[f][t].kind, tgt_q[f][t].id);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ans_taken = '0;
+    for (int unsigned p = 0; p < NumPipes; p++) ans_taken = ans_taken | ans_taken_pipe[p];
+  end
+
+  for (genvar p = 0; p < NumPipes; p++) begin : gen_answer
+    gl_mshr_answer #(
+      .Cfg(Cfg)
+    ) u_answer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ready_i        (ans_ready[p]),
+      .tgt_i          (ans_tgt),
+      .fb_data_i      (data_q),
+      .fb_err_i       (err_q),
+      .taken_o        (ans_taken_pipe[p]),
+      .ld_kill_valid_i(ld_kill_valid_i),
+      .ld_kill_i      (ld_kill_i),
+      .fill_valid_o   (fill_valid_o[p]),
+      .fill_rsp_o     (fill_rsp_o[p]),
+      .fill_stop_i    (fill_stop_i[p])
+    );
+  end
+
+  // NEXT STATE
+  always_comb begin
+    logic [FbIdxW-1:0] entry;
+    entry        = '0;
+    st_d         = st_q;
+    line_d       = line_q;
+    data_d       = data_q;
+    grant_d      = grant_q;
+    inst_grant_d = inst_grant_q;
+    beat_d       = beat_q;
+    err_d        = err_q;
+    txn_d        = txn_q;
+    ack_d        = ack_q;
+    tgt_d        = tgt_q;
+    dead_d       = dead_q;
+    count_d      = count_q;
+    done_d       = done_q | ans_taken;
+
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        if (kill_hits(ld_kill_valid_i, ld_kill_i, tgt_q[f][t].kind, tgt_q[f][t].id))
+          dead_d[f][t] = 1'b1;
+      end
+      if (fb_snoop_i && 32'(fb_snoop_index_i) == f) grant_d[f] = fb_snoop_state_i;
+      if (inst_fire_i && inst_entry_i == FbIdxW'(f)) st_d[f] = FbInst;
+      if (inst_done_i && inst_done_entry_i == FbIdxW'(f) && st_q[f] == FbInst) st_d[f] = FbDrain;
+      if (ack_fire_i && ack_entry_i == FbIdxW'(f)) ack_d[f] = 1'b0;
+      if (st_q[f] == FbDrain && !answers_left[f] && !ack_q[f]) st_d[f] = FbFree;
+    end
+
+    // the first beat takes the MSHR's targets, with those merged in this cycle
+    if (beat_valid_i) begin
+      if (beat_first_i) begin
+        st_d[beat_entry_i]    = FbOpen;
+        line_d[beat_entry_i]  = beat_line_i;
+        tgt_d[beat_entry_i]   = beat_tgt_i;
+        dead_d[beat_entry_i]  = beat_dead_i;
+        count_d[beat_entry_i] = beat_count_i;
+        done_d[beat_entry_i]  = '0;
+        beat_d[beat_entry_i]  = '0;
+        err_d[beat_entry_i]   = '0;
+        txn_d[beat_entry_i]   = beat_txn_i;
+      end
+      data_d[beat_entry_i][beat_i*BeatW+:BeatW] = beat_data_i;
+      beat_d[beat_entry_i][beat_i]              = 1'b1;
+      err_d[beat_entry_i][beat_i]               = beat_error_i;
+      grant_d[beat_entry_i]                     = beat_grant_i;
+      inst_grant_d[beat_entry_i]                = beat_grant_i;
+      if (beat_last_i) begin
+        ack_d[beat_entry_i] = 1'b1;
+        st_d[beat_entry_i]  = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
+      end
+    end
+
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      if (merge_i[r]) begin
+        entry = FbIdxW'(merge_entry_i[r]);
+        tgt_d[entry][merge_slot_i[r]] = merge_tgt_i[r];
+        dead_d[entry][merge_slot_i[r]] =
+            kill_hits(ld_kill_valid_i, ld_kill_i, merge_tgt_i[r].kind, merge_tgt_i[r].id);
+        count_d[entry] = CntW'(merge_slot_i[r]) + 1'b1;
+      end
+    end
+  end
+
+  assign line_failed_o = beat_valid_i && beat_last_i && (|err_d[beat_entry_i]);
+
+  // WAKES
+  // A failed line wakes its stores and atomic with the error in the cycle after its last
+  // beat, from the registered list, so that targets merged with that beat are included.
+  logic              failed_q;
+  logic [FbIdxW-1:0] failed_entry_q;
+
+  always_comb begin
+    st_wake_o      = '0;
+    st_wake_err_o  = '0;
+    amo_wake_o     = 1'b0;
+    amo_wake_err_o = 1'b0;
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      if (inst_done_i && st_q[inst_done_entry_i] == FbInst &&
+          t < 32'(count_q[inst_done_entry_i])) begin
+        if (tgt_q[inst_done_entry_i][t].kind == TgtStore &&
+            32'(tgt_q[inst_done_entry_i][t].id) < NumSt)
+          st_wake_o[tgt_q[inst_done_entry_i][t].id[StIdxW-1:0]] = 1'b1;
+        if (tgt_q[inst_done_entry_i][t].kind == TgtAmo) amo_wake_o = 1'b1;
+      end
+      if (failed_q && t < 32'(count_q[failed_entry_q])) begin
+        if (tgt_q[failed_entry_q][t].kind == TgtStore && 32'(tgt_q[failed_entry_q][t].id) < NumSt)
+          st_wake_err_o[tgt_q[failed_entry_q][t].id[StIdxW-1:0]] = 1'b1;
+        if (tgt_q[failed_entry_q][t].kind == TgtAmo) amo_wake_err_o = 1'b1;
+      end
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned f = 0; f < NumFb; f++) st_q[f] <= FbFree;
+      failed_q       <= 1'b0;
+      failed_entry_q <= '0;
+      beat_q         <= '0;
+      err_q          <= '0;
+      txn_q          <= '0;
+      ack_q          <= '0;
+      done_q         <= '0;
+    end else begin
+      st_q           <= st_d;
+      failed_q       <= line_failed_o;
+      failed_entry_q <= beat_entry_i;
+      beat_q         <= beat_d;
+      err_q          <= err_d;
+      txn_q          <= txn_d;
+      ack_q          <= ack_d;
+      done_q         <= done_d;
+    end
+  end
+
+  // Payload flops carry no reset: every use is qualified by a state that is reset.
+  always_ff @(posedge clk_i) begin
+    line_q       <= line_d;
+    data_q       <= data_d;
+    grant_q      <= grant_d;
+    inst_grant_q <= inst_grant_d;
+    tgt_q        <= tgt_d;
+    dead_q       <= dead_d;
+    count_q      <= count_d;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  logic list_overflow;
+  always_comb begin
+    list_overflow = 1'b0;
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      if (st_q[f] != FbFree && 32'(count_q[f]) > NumTgt) list_overflow = 1'b1;
+    end
+  end
+
+  a_list_bound :
+  assert property (!list_overflow);
+  // every target answered at most once, and by one pipe
+  a_answer_once :
+  assert property ((ans_taken & done_q) == '0);
+  a_answer_one_pipe :
+  assert property ($countones(ans_taken) == $countones(ans_taken_pipe));
+  a_first_beat_free :
+  assert property (beat_valid_i && beat_first_i |-> st_q[beat_entry_i] == FbFree);
+  a_second_beat_open :
+  assert property (beat_valid_i && !beat_first_i |-> st_q[beat_entry_i] == FbOpen);
+  a_merge_open :
+  assert property (merge_i != '0 |-> open_o != '0);
+  a_inst_full :
+  assert property (inst_fire_i |-> st_q[inst_entry_i] == FbFull);
+  a_inst_done_known :
+  assert property (inst_done_i |-> st_q[inst_done_entry_i] == FbInst);
+  a_ack_owed :
+  assert property (ack_fire_i |-> ack_q[ack_entry_i]);
+  // the failed entry still holds its list when the wake reads it
+  a_failed_held :
+  assert property (failed_q |-> st_q[failed_entry_q] == FbDrain && ack_q[failed_entry_q]);
+`endif
+
+endmodule
