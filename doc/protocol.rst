@@ -280,6 +280,11 @@ arrived, before the install, and the fill buffer entry answers snoops until the
 install has written the state. CompAck for Comp leaves only after the state
 pipe has written M, because nothing else holds the grant for a snoop to see.
 
+An MSHR frees at the last beat of its CompData, so its ``txn`` can carry a new
+read before the old CompAck has left. CompAcks of one ``txn`` leave in order,
+so the home matches a CompAck to the oldest transaction on that ``txn`` that has
+had its CompData or Comp.
+
 An error is handled the same way wherever it is found: the flit is dropped, the
 sticky protocol error bit is set and an assertion fires in simulation. The
 cache then carries on. A CompData with its error flag set is not a protocol
