@@ -1,0 +1,205 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below comes with the case that fails,
+and the plan was changed to fix it. Findings R15 to R20 come from a second
+review of the plan. The last column names the test or model run that covers
+the case, and "not yet covered" means that none does yet. A model run covers a
+finding when the model checks its rule. Where a switch is named, the model
+with that rule switched off finds the failing case (see the chapters "Fabric
+protocol", section "Model findings", and "State pipe", section
+"Counterexamples"). A directed test named here is planned for the top-level
+testbench and does not exist yet, while a unit test named here belongs to the
+state pipe's own testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A store to an M line is granted in T1 while a SnpUnique for that line
+       is already past T0. The snoop reads the bank before the store's
+       read-modify-write lands and sends old data, and the store then lands
+       in a way that is I. An install that picks the line as its victim does
+       the same.
+     - high
+     - T1 locks the line when it grants a store, until the bank write has
+       landed. Snoops, victim choice, CBOs and the flush walker skip a locked
+       line.
+     - State pipe model run, switch ``LockLine``. Unit test
+       ``coh_lock_wait``.
+   * - R2
+     - Between a line's last beat and its install, a load to the line misses
+       the tags, finds no MSHR and sends a second ReadShared, so two ways end
+       up holding the line.
+     - high
+     - The S2 compare and MSHR allocation include the fill buffer. A match
+       gets RETRY until the install has written the state.
+     - not yet covered
+   * - R3
+     - With a committed store to the word in the store buffer, a load
+       mispredicts its way and S3 returns the correct way's data without the
+       store's bytes.
+     - high
+     - S2 registers the forwarded bytes and mask, and S3 merges them.
+     - not yet covered
+   * - R4
+     - An LR opens its hold window, a SnpUnique to the line waits at T0 with
+       top priority, and the SC queues behind it. The window runs out and the
+       SC fails. Two cores doing this livelock.
+     - high
+     - A snoop that meets a locked or held line moves to a snoop wait slot,
+       and T0 keeps admitting other operations, so the SC can close the
+       window.
+     - not yet covered
+   * - R5
+     - Comp for an Upgrade arrives and CompAck leaves at once while the
+       write of M still waits at T0. A snoop for another requester is then
+       answered from S without data, so dirty data is lost or two writers
+       exist.
+     - high
+     - CompAck for a Comp is sent only after the state pipe has written M.
+     - Protocol model run, switch ``AckAfterWrite``. Directed test
+       ``comp_then_snoop_before_m``.
+   * - R6
+     - The cache is reset with every MSHR busy while the home runs on. Old
+       CompData matches new MSHRs, the home keeps lines busy for ever,
+       credits are lost, and dirty lines are reported as I.
+     - high
+     - Reset drops the link handshake. The home ends the cache's
+       transactions, removes it as holder, discards its flits and clears its
+       credits before it drops the acknowledge. Traffic restarts after a new
+       handshake.
+     - not yet covered
+   * - R7
+     - A request stalled in S1 is killed while its PA beat waits in the PA
+       buffer or has not arrived. The next request pairs with the stale PA and
+       returns the wrong line, or a stale cancel removes it.
+     - high
+     - The kill acts on both inputs of the join. A request killed before its
+       PA arrived leaves an anti-token that absorbs exactly one PA beat or
+       cancel.
+     - not yet covered
+   * - R8
+     - With DAT out held, two dirty snoops fill both snoop data buffer lines.
+       The next snoop cannot enter T0 because it may need data, and every
+       later snoop waits past 32 cycles. A stopped notice channel and chained
+       LR windows do the same.
+     - high
+     - A snoop reserves only an RSP slot and a notice slot. Owed data stays
+       in its way, marked as owing, until a buffer line frees. A full notice
+       queue collapses into one all-lines notice. No lock or window opens
+       while a snoop waits.
+     - not yet covered
+   * - R9
+     - A CBO clean sends WriteClean and leaves the line in the array. The line
+       is evicted before WbGo, so the data is gone at WbGo, the home keeps the
+       line busy and a WriteBack behind it hangs.
+     - high
+     - WriteClean takes a victim buffer entry that pins its way until WbGo or
+       WbStale. A snoop that takes the line first marks the entry stale.
+     - Protocol model run for the snoop that makes the entry stale, switch
+       ``StaleCleanPin``, directed test ``writeclean_meets_snpunique``. The
+       eviction before WbGo is not yet covered.
+   * - R10
+     - Flush-all starts with a miss in flight. The fill installs after the
+       walker has passed its set, and the busy bit clears with the line valid
+       and possibly dirty.
+     - medium
+     - The walk starts only when the store buffer, the pipes, the MSHRs and
+       the fill buffer are empty.
+     - not yet covered
+   * - R11
+     - At the streaming rate DAT in carries 0.744 beats a cycle, but two
+       receive entries on a four-to-five-cycle credit loop give only 0.4 to
+       0.5. The home's REQ buffer has the same limit.
+     - high
+     - DAT in has at least four receive entries (six are built), and the home
+       advertises enough REQ credits for 0.8 flits a cycle. The README counts
+       each credit loop stage by stage.
+     - not yet covered
+   * - R12
+     - Two installs to one set enter T0 in consecutive cycles. The second
+       reads the row before the first writes it, then writes back its stale
+       row, which restores the old victim's tag under the new state.
+     - high
+     - T0 issues no read in a cycle in which T2 writes a row, and an
+       operation in T1 on the set of the one in T2 returns to T0 and reads
+       again.
+     - State pipe model run, switches ``RowStall`` and ``SameSetReturn``.
+       Unit test ``coh_same_set``.
+   * - R13
+     - The MSHR loop was counted as 43 cycles, but a tag write that steals the
+       S1 read or a registered hand-off to REQ adds one or two, giving 0.356
+       fills a cycle against 0.36.
+     - medium
+     - A pending-miss queue beside the MSHRs takes a freed entry at once and
+       sends its read the next cycle, without the load pipes. Reads go before
+       Evicts on REQ.
+     - not yet covered
+   * - R14
+     - Under full-width traffic a bank-conflict loser and the load behind it
+       answer a cycle late, so a latency taken from that run shows predicted
+       hits at 4 cycles.
+     - low
+     - S2 replay reads have fixed bank priority. The 3 and 4 cycle figures are
+       measured on loads with no conflict, and the README gives the
+       distribution under full traffic.
+     - not yet covered
+   * - R15
+     - A read of a line overtakes the queued Evict of that same line on REQ.
+       The home grants the read, then takes the late Evict as this cache
+       leaving and drops a holder that is live.
+     - high
+     - REQ holds a read whose line matches a queued Evict until that Evict
+       has been sent.
+     - Protocol model run, switch ``EvictFirst``. Directed test
+       ``evict_then_read_same_line``.
+   * - R16
+     - A line waiting for its Upgrade's Comp is chosen as a victim and
+       replaced by an install. Comp then grants M to a cache that holds no
+       data.
+     - high
+     - A line with an open Upgrade is never a victim, and neither a CBO nor
+       the flush walker takes it, until Comp has been written or a snoop has
+       removed the line.
+     - Protocol model run, switch ``UpgradePin``. Directed test
+       ``upgrade_line_not_victim``.
+   * - R17
+     - Two misses to one line both wait in the pending-miss queue and each
+       takes an MSHR, so the line is fetched twice.
+     - high
+     - The MSHR compare includes queued misses. A later access joins the
+       queued entry, or gets RETRY when its targets are full.
+     - not yet covered
+   * - R18
+     - A line left in O by a SnpShared still owes its snoop data. A load to
+       it is treated as a miss and reads stale data from memory.
+     - high
+     - A way left in O while owing data still hits for loads. Only a way left
+       in I is invalid.
+     - Protocol model run, whose check that every valid copy is the latest
+       includes a way owing data in O. Directed test
+       ``snoop_owes_data_in_o``.
+   * - R19
+     - A snoop waits on an LR hold window, and since no lock opens while a
+       snoop waits, every SC fails and the cores livelock.
+     - high
+     - An SC with a valid reservation takes its lock on the held line even
+       while a snoop waits. This delays the snoop by at most 3 cycles.
+     - Protocol model run, switch ``ScPastSnoop``. Directed test
+       ``sc_with_snoop_waiting``.
+   * - R20
+     - After a short reset of the cache alone, the acknowledge of the old
+       link is still high and is taken for a new one, so traffic starts while
+       the home is still tearing down.
+     - high
+     - After reset the link request stays low until the acknowledge has been
+       sampled low.
+     - not yet covered
