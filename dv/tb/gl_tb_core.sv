@@ -48,6 +48,7 @@ module gl_tb_core
     longint unsigned             ready;
     longint unsigned             transfer;
     int unsigned                 attempts;
+    bit                          probe;  // a load to the episode's shared line
   endclass
 
   class gl_tb_pa;
@@ -108,7 +109,21 @@ module gl_tb_core
   bit squash;  // pairs of loads to one new line, the first one killed
   bit warm_pool;  // the first loads touch every pool line once, in order
   bit sweep;  // kill sweep episodes, one at a time
+  bit sweep_cancel;  // sweep targets take a cancel as their PA beat
   longint unsigned hold_until;
+  int unsigned queue_burst;  // loads to one line after every MSHR has a line, 0 for none
+  int unsigned follow;  // loads to one line behind a miss to it, 0 for none
+  bit same_set;  // the stream steps by one set, so every line falls in one set
+  bit paused;  // no new loads are drawn
+  bit mshrs_full;  // set by the top while the home holds a read for every MSHR
+  logic [LineW-1:0] probe_base;
+
+  // PROBE RECORD
+  bit planned_lines[logic [LineW-1:0]];
+  longint unsigned probe_transfers[logic [LineW-1:0]][$];
+  longint unsigned probe_hits[logic [LineW-1:0]][$];  // transfers of probes answered OK
+  bit probe_offers[logic [LineW-1:0]][longint unsigned];  // cycles a probe waited at a port
+  longint unsigned probes_while_full;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -140,6 +155,13 @@ module gl_tb_core
     squash = 1'b0;
     warm_pool = 1'b0;
     sweep = 1'b0;
+    if (!$value$plusargs("queue_burst=%d", queue_burst)) queue_burst = 0;
+    if (!$value$plusargs("follow=%d", follow)) follow = 0;
+    same_set = $test$plusargs("same_set");
+    sweep_cancel = $test$plusargs("sweep_cancel");
+    paused = 1'b0;
+    mshrs_full = 1'b0;
+    probe_base = {(LineW - SetW)'(64'h6_0000), SetW'(0)};
     ld_req_valid_o = '0;
     ld_req_o = '0;
     ld_pa_valid_o = '0;
@@ -182,7 +204,10 @@ module gl_tb_core
     int unsigned roll;
     load.seq = next_seq;
     next_seq++;
+    load.probe = 1'b0;
     if (squash) load.line = stream_base + LineW'((load.seq / 2) % stream_lines);
+    else if (same_set && stream_lines != 0)
+      load.line = stream_base + LineW'(load.seq % stream_lines * NumSets);
     else if (stream_lines != 0) load.line = stream_base + LineW'(load.seq % stream_lines);
     else if (warm_pool && load.seq < pool.size()) load.line = pool[load.seq];
     else load.line = pool[plan_rng.below(pool.size())];
@@ -235,6 +260,35 @@ module gl_tb_core
       end
     end
 
+    if (sweep && sweep_cancel && load.seq >= pool.size() && (load.seq - pool.size()) % 2 == 1)
+      load.cancel = 1'b1;
+
+    // Queued misses: one line per MSHR, then a burst of loads to one more line, which finds
+    // every MSHR busy.
+    if (queue_burst != 0) begin
+      longint unsigned length = Cfg.NumMshr + queue_burst;
+      longint unsigned episode = load.seq / length;
+      longint unsigned position = load.seq % length;
+      load.kill_after = -1;
+      load.cancel = 1'b0;
+      load.pa_delay = 0;
+      if (position < Cfg.NumMshr) begin
+        load.line = stream_base + LineW'(episode * Cfg.NumMshr + position);
+      end else begin
+        load.line  = probe_base + LineW'(episode);
+        load.probe = 1'b1;
+      end
+    end
+
+    // Fill followers: a miss to a new line, then loads to it on every cycle until it is done.
+    if (follow != 0) begin
+      load.kill_after = -1;
+      load.cancel = 1'b0;
+      load.pa_delay = 0;
+      load.line = probe_base + LineW'(load.seq / (follow + 1));
+      load.probe = 1'b1;
+    end
+
     // squash: the first load of each pair misses and is killed while its read is out
     if (squash && load.seq % 2 == 0) begin
       load.kill_after = 4 + int'(plan_rng.below(30));
@@ -242,11 +296,14 @@ module gl_tb_core
       load.cancel = 1'b0;
     end
     ensure_line(load.line);
+    planned_lines[load.line] = 1'b1;
     load.attempts = 0;
   endfunction
 
   // a sweep episode starts only when the previous one has left the cache
   function automatic bit episode_open();
+    if (paused) return 1'b0;
+    if (follow != 0) return next_seq % (follow + 1) != 0 || in_flight() == 0;
     if (!sweep || next_seq < pool.size()) return 1'b1;
     if ((next_seq - pool.size()) % 2 == 1) return 1'b1;
     return in_flight() == 0;
@@ -312,6 +369,7 @@ module gl_tb_core
     end
     if (rsp.status == LdError) errors_seen++;
     if (rsp.status == LdOk) check_copy_live(load.line, load.id);
+    if (rsp.status == LdOk && load.probe) probe_hits[load.line].push_back(load.transfer);
     answered++;
     if (load.attempts == 1 && rsp.status == LdOk) begin
       longint unsigned latency = cycle - load.transfer;
@@ -398,6 +456,10 @@ module gl_tb_core
     end
     was_reset = 1'b0;
 
+    for (int p = 0; p < NumPipes; p++)
+      if (ld_req_valid_o[p] && offer[p] != null && offer[p].probe)
+        probe_offers[offer[p].line][cycle] = 1'b1;
+
     // TRANSFERS OF THIS CYCLE
     // A request that transfers in the kill's cycle is covered by it, and a covered response
     // must not transfer in that cycle, so requests go first, then the kill, then responses.
@@ -408,6 +470,10 @@ module gl_tb_core
         load.state = LdFlight;
         load.transfer = cycle;
         issued++;
+        if (load.probe) begin
+          probe_transfers[load.line].push_back(cycle);
+          if (mshrs_full) probes_while_full++;
+        end
         gl_ref_ld_issue(p, load.id, 64'(load.line), int'({load.word, load.offset}), int'(load.size),
                         int'(load.sign), int'(load.cancel), 64'(cycle));
         pa.load = load;

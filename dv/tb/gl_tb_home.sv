@@ -141,7 +141,10 @@ module gl_tb_home
   longint unsigned grants_seen[8];  // grants to the cache by state
   longint unsigned snoops_seen[4][8];  // snoops to the cache by op and held state
   int unsigned ghost_period;  // a missing snoop every this many cycles, 0 for none
+  int ghost_set;  // set of the missing snoops' lines, -1 to spread them
   longint unsigned ghost_count;
+  int unsigned reads_of_line[logic [LineW-1:0]];
+  longint unsigned last_beat_cycle[logic [LineW-1:0]][$];  // cycles the cache took last beats
   bit starve;  // no REQ or DAT out credits are returned
   longint unsigned snoop_leaves;  // snoops that took a held line to I
   int unsigned evicted[logic [LineW-1:0]];  // Evicts and WriteBacks per line
@@ -170,6 +173,8 @@ module gl_tb_home
     if (!$value$plusargs("home_bubble_pct=%d", bubble_pct)) bubble_pct = 0;
     if (!$value$plusargs("peer_pct=%d", peer_pct)) peer_pct = 20;
     dat_interleave = $test$plusargs("dat_interleave");
+    if (!$value$plusargs("ghost_period=%d", ghost_period)) ghost_period = 0;
+    if (!$value$plusargs("ghost_set=%d", ghost_set)) ghost_set = -1;
     if (num_peers > MaxPeers) num_peers = MaxPeers;
     sink_depth = 4;
     credit_delay = 1;
@@ -259,7 +264,10 @@ module gl_tb_home
     if (id < 0) return;
     next_snp_id = (id + 1) % (1 << SnpIdW);
     ghost_count++;
-    rec.line = {(LineW - SetW)'(64'h7_0000) + (LineW - SetW)'(ghost_count), SetW'(ghost_count)};
+    rec.line = {
+      (LineW - SetW)'(64'h7_0000) + (LineW - SetW)'(ghost_count),
+      (ghost_set < 0) ? SetW'(ghost_count) : SetW'(ghost_set)
+    };
     rec.op = gl_snp_op_e'(rng.below(3));
     rec.dir_state = MoesiI;
     rec.ghost = 1'b1;
@@ -578,6 +586,8 @@ module gl_tb_home
         end
       end
       dut_reads_seen++;
+      if (!reads_of_line.exists(flit.line)) reads_of_line[flit.line] = 0;
+      reads_of_line[flit.line]++;
       if (reads_waiting() >= Cfg.NumMshr)
         tb_error($sformatf(
                  "home: read for line %h with %0d reads already waiting for data, more than the MSHRs",
@@ -1070,6 +1080,7 @@ module gl_tb_home
           copies_granted[beat.line]++;
         end
         if (beat.last) begin
+          if (!beat.flit.error) last_beat_cycle[beat.line].push_back(cycle + 1);
           gl_ref_msg_arm(MsgReadAck, int'(beat.flit.txn), 64'(cycle + 1));
           data_sent(int'(beat.flit.txn));
           dut_fills++;

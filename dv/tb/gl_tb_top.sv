@@ -303,6 +303,12 @@ module gl_tb_top
   int              expect_reads;
   int unsigned     snoop_bound;
   int unsigned     starve_period;
+  bit              one_read;
+  int unsigned     follow_window;
+  int unsigned     min_probes_full;
+  int unsigned     quiesce_every;
+  longint unsigned set_checks;
+  int unsigned     most_in_set;
 
   function automatic void build_pool();
     gl_tb_rng pool_rng = new(seed, 7);
@@ -436,6 +442,141 @@ module gl_tb_top
     end
   endfunction
 
+  // DIRECTED CASE CHECKS
+  always @(negedge clk) u_core.mshrs_full = (u_home.reads_waiting() >= Cfg.NumMshr);
+
+  // Every line the program touched is read exactly once. This holds only while no line
+  // leaves the cache, so an eviction voids the check and is reported as an error.
+  function automatic void check_one_read();
+    int unsigned lines = 0;
+    if (u_home.evicted.size() != 0 || u_home.snoop_leaves != 0 || u_home.error_fills != 0)
+      tb_error($sformatf(
+               "one-read check void: %0d lines evicted, %0d taken by snoops, %0d error fills",
+               u_home.evicted.size(),
+               u_home.snoop_leaves,
+               u_home.error_fills
+               ));
+    foreach (u_core.planned_lines[line]) begin
+      int unsigned reads = u_home.reads_of_line.exists(line) ? u_home.reads_of_line[line] : 0;
+      lines++;
+      if (reads != 1)
+        tb_error($sformatf("line %h was read %0d times on REQ, not once", line, reads));
+    end
+    foreach (u_home.reads_of_line[line])
+    if (!u_core.planned_lines.exists(line))
+      tb_error($sformatf("read on REQ for line %h, which no load asked for", line));
+    $display(
+        "[tb] one read per line: %0d lines, %0d reads, %0d loads to a shared line sent while every MSHR was busy",
+        lines, u_home.dut_reads_seen, u_core.probes_while_full);
+    if (u_core.probes_while_full < min_probes_full)
+      tb_error($sformatf(
+               "expected at least %0d loads to a shared line while every MSHR was busy, saw %0d",
+               min_probes_full,
+               u_core.probes_while_full
+               ));
+  endfunction
+
+  // A load sent after a line's last beat gets RETRY until the install has written the state, so
+  // the first such load answered OK bounds the install. A load to the line should wait at a port
+  // on every cycle from the last beat up to that load. The port may stop it, because replayed
+  // targets share the pipe.
+  function automatic void check_follow_window();
+    longint unsigned hits        [];
+    int unsigned     fills = 0;
+    int unsigned     whole = 0;
+    int unsigned     longest = 0;
+    hits = new[follow_window];
+    foreach (u_home.last_beat_cycle[line]) begin
+      foreach (u_home.last_beat_cycle[line][b]) begin
+        longint unsigned beat;
+        longint unsigned bound;
+        bit              found;
+        bit              every;
+        beat  = u_home.last_beat_cycle[line][b];
+        found = 1'b0;
+        fills++;
+        if (u_core.probe_hits.exists(line)) begin
+          foreach (u_core.probe_hits[line][h]) begin
+            if (u_core.probe_hits[line][h] >= beat && (!found || u_core.probe_hits[line][h] < bound))
+            begin
+              bound = u_core.probe_hits[line][h];
+              found = 1'b1;
+            end
+          end
+        end
+        if (!found) continue;
+        if (bound - beat > longest) longest = int'(bound - beat);
+        every = 1'b1;
+        for (longint unsigned at = beat; at < bound; at++)
+        if (!u_core.probe_offers.exists(line) || !u_core.probe_offers[line].exists(at))
+          every = 1'b0;
+        foreach (u_core.probe_transfers[line][t]) begin
+          longint unsigned sent = u_core.probe_transfers[line][t];
+          if (sent >= beat && sent < beat + follow_window) hits[sent-beat]++;
+        end
+        if (every) whole++;
+      end
+    end
+    for (int d = 0; d < int'(follow_window); d++) begin
+      $display("[tb] loads to a line %0d cycles after its last beat: %0d", d, hits[d]);
+      if (hits[d] == 0) tb_error($sformatf("no load to a line %0d cycles after its last beat", d));
+    end
+    $display(
+        "[tb] %0d of %0d fills had a load waiting on every cycle from the last beat to the first hit, longest %0d cycles",
+        whole, fills, longest);
+    if (whole == 0)
+      tb_error("no fill had a load waiting on every cycle from its last beat to its first hit");
+  endfunction
+
+  // lines of the stream's set that the directory lists for the cache
+  function automatic void check_set_holders(string when);
+    int unsigned held = 0;
+    logic [SetW-1:0] set = u_core.stream_base[SetW-1:0];
+    foreach (u_home.dir[line])
+    if (line[SetW-1:0] == set && u_home.dir[line].state[0] != MoesiI) held++;
+    set_checks++;
+    if (held > most_in_set) most_in_set = held;
+    if (held > Cfg.NumWays)
+      tb_error($sformatf(
+               "%s: the directory lists %0d lines of set %0d in the cache, more than its %0d ways",
+               when,
+               held,
+               set,
+               Cfg.NumWays
+               ));
+  endfunction
+
+  // Pauses the loads and peers, waits until the cache and the home are quiet, and counts the
+  // set's holders. The wait includes 64 cycles without a REQ flit so that a victim's Evict has
+  // left the cache.
+  task automatic quiesce_loop();
+    longint unsigned mark = quiesce_every;
+    forever begin
+      int unsigned     quiet = 0;
+      int unsigned     ghosts;
+      longint unsigned start;
+      while (u_core.in_queue < mark) @(posedge clk);
+      u_core.paused = 1'b1;
+      peer_traffic = 1'b0;
+      ghosts = u_home.ghost_period;
+      u_home.ghost_period = 0;
+      start = cycle;
+      while (quiet < 64) begin
+        @(posedge clk);
+        quiet = (u_core.done() && u_home.idle() && !req_valid) ? quiet + 1 : 0;
+        if (cycle > start + 20000) begin
+          tb_error({"cache and home never became quiet at a pause:", u_home.busy_reason()});
+          finish_test();
+        end
+      end
+      check_set_holders($sformatf("pause at cycle %0d", cycle));
+      u_home.ghost_period = ghosts;
+      peer_traffic = (u_home.num_peers != 0);
+      u_core.paused = 1'b0;
+      mark += quiesce_every;
+    end
+  endtask
+
   // MEASUREMENTS
   task automatic report_stream();
     real rate, bound, target;
@@ -504,6 +645,10 @@ module gl_tb_top
     if (!$value$plusargs("expect_reads=%d", expect_reads)) expect_reads = -1;
     if (!$value$plusargs("snoop_bound=%d", snoop_bound)) snoop_bound = 0;
     if (!$value$plusargs("starve_period=%d", starve_period)) starve_period = 0;
+    one_read = $test$plusargs("one_read");
+    if (!$value$plusargs("follow_window=%d", follow_window)) follow_window = 0;
+    if (!$value$plusargs("min_probes_full=%d", min_probes_full)) min_probes_full = 0;
+    if (!$value$plusargs("quiesce_every=%d", quiesce_every)) quiesce_every = 0;
     void'($urandom(int'(seed)));
     gl_ref_init(MaxAgents, int'(verbosity));
 
@@ -524,9 +669,20 @@ module gl_tb_top
         end
       join_none
     end
-    if (stream != 0 || u_core.sweep) begin
+    if (stream != 0 || u_core.sweep || u_core.queue_burst != 0) begin
       u_core.stream_base  = {(LineW - SetW)'(64'h5_0000), SetW'(0)};
       u_core.stream_lines = stream;
+    end
+
+    // peers contend for the first lines of a one-set stream
+    if (u_core.same_set && stream != 0) begin
+      for (int p = 0; p < MaxPeers; p++) begin
+        u_home.peers[p].pool.delete();
+        for (int i = 0; i < int'(contend) && i < int'(stream); i++) begin
+          u_home.peers[p].pool.push_back(u_core.stream_base + LineW'(i * NumSets));
+          ensure_line(u_home.peers[p].pool[i]);
+        end
+      end
     end
 
     // first reset, from whatever state the cache powers up in
@@ -534,6 +690,11 @@ module gl_tb_top
     wait_cycles(10);
     rst_n <= 1'b1;
     peer_traffic = (u_home.num_peers != 0);
+    if (quiesce_every != 0) begin
+      fork
+        quiesce_loop();
+      join_none
+    end
 
     // hits: one pass over the pool installs it, then the measured pass
     if (measure == "hits" || measure == "hits_snoops") begin
@@ -583,6 +744,9 @@ module gl_tb_top
         // every MSHR busy and, where it can be had, a snoop open at the cache
         longint unsigned start;
         start = cycle;
+        // A short reset ends before the home has torn the old link down, and its reads still
+        // count until then, so the count starts on the new link.
+        while (!(link_req && link_ack)) @(posedge clk);
         while (!(reads_waiting() >= Cfg.NumMshr && (u_home.dut_snoop.size() != 0 || cycle > start + 2000))) begin
           @(posedge clk);
           check_watchdog();
@@ -605,9 +769,10 @@ module gl_tb_top
       @(posedge clk);
       check_watchdog();
     end
-    peer_traffic  = 1'b0;
+    peer_traffic = 1'b0;
     starve_period = 0;
     u_home.starve = 1'b0;
+    u_home.ghost_period = 0;
     begin
       longint unsigned start;
       start = cycle;
@@ -629,6 +794,13 @@ module gl_tb_top
       end
     end
     check_notices();
+    if (one_read) check_one_read();
+    if (follow_window != 0) check_follow_window();
+    if (u_core.same_set) begin
+      check_set_holders("end of test");
+      $display("[tb] set holders: %0d checks, at most %0d lines of the set held", set_checks,
+               most_in_set);
+    end
     if (measure == "stream") report_stream();
     if (measure == "hits") report_hits(answered_before, measure_start);
     finish_test();
