@@ -122,8 +122,12 @@ module gl_tag_arr
       end
       owing_q <= '0;
     end else if (state_wr_i) begin
-      state_q[state_wr_set_i][state_wr_way_i[WaySelW-1:0]] <= state_wr_state_i;
-      owing_q[state_wr_set_i][state_wr_way_i[WaySelW-1:0]] <= state_wr_owing_i;
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        if (state_wr_way_i == WayW'(w)) begin
+          state_q[state_wr_set_i][w] <= state_wr_state_i;
+          owing_q[state_wr_set_i][w] <= state_wr_owing_i;
+        end
+      end
     end
   end
 
@@ -148,7 +152,9 @@ module gl_tag_arr
         utag_q[utag_train_set_i[p]][utag_train_way_i[p][WaySelW-1:0]] <= utag_train_hash_i[p];
       end
     end
-    if (utag_wr_i) utag_q[utag_wr_set_i][utag_wr_way_i[WaySelW-1:0]] <= utag_wr_hash_i;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      if (utag_wr_i && utag_wr_way_i == WayW'(w)) utag_q[utag_wr_set_i][w] <= utag_wr_hash_i;
+    end
   end
 
   // A way in I never predicts, so a stale micro-tag cannot shadow the way
