@@ -94,4 +94,535 @@ module gl_l1d
   output logic                   dat_in_credit_o
 );
 
+  localparam int unsigned NumWays  = Cfg.NumWays;
+  localparam int unsigned NumMshr  = Cfg.NumMshr;
+  localparam int unsigned NumFb    = Cfg.NumFillBuf;
+  localparam int unsigned NumVb    = Cfg.NumVictBuf;
+  localparam int unsigned NumSt    = Cfg.NumStBuf;
+  localparam int unsigned PlruW    = NumWays - 1;
+  localparam int unsigned RowW     = SetW + WayW;
+
+  // TAG ARRAY WIRES
+  logic      [NumPipes-1:0]                        tag_rd;
+  logic      [NumPipes-1:0][   SetW-1:0]           tag_rd_set;
+  logic      [NumPipes-1:0]                        tag_rd_gnt;
+  logic      [NumPipes-1:0][NumWays-1:0][TagW-1:0] tag_rd_row;
+  logic      [NumPipes-1:0][   SetW-1:0]           utag_set;
+  logic      [NumPipes-1:0][NumWays-1:0][UtagW-1:0] utag_row;
+  logic      [NumPipes-1:0][NumWays-1:0]           utag_valid;
+  logic      [NumPipes-1:0]                        utag_train;
+  logic      [NumPipes-1:0][   SetW-1:0]           utag_train_set;
+  logic      [NumPipes-1:0][   WayW-1:0]           utag_train_way;
+  logic      [NumPipes-1:0][  UtagW-1:0]           utag_train_hash;
+  logic      [NumPipes-1:0][   SetW-1:0]           state_set;
+  gl_moesi_e [NumPipes-1:0][NumWays-1:0]           state_row;
+  logic      [NumPipes-1:0]                        plru_hit;
+  logic      [NumPipes-1:0][   SetW-1:0]           plru_hit_set;
+  logic      [NumPipes-1:0][   WayW-1:0]           plru_hit_way;
+
+  logic                                  sh_rd;
+  logic      [   SetW-1:0]               sh_rd_set;
+  logic      [NumWays-1:0][TagW-1:0]     sh_rd_row;
+  logic                                  row_wr;
+  logic      [   SetW-1:0]               row_wr_set;
+  logic      [NumWays-1:0][TagW-1:0]     row_wr_row;
+  logic                                  state_wr;
+  logic      [   SetW-1:0]               state_wr_set;
+  logic      [   WayW-1:0]               state_wr_way;
+  gl_moesi_e                             state_wr_state;
+  logic                                  state_wr_owing;
+  logic                                  utag_wr;
+  logic      [   SetW-1:0]               utag_wr_set;
+  logic      [   WayW-1:0]               utag_wr_way;
+  logic      [  UtagW-1:0]               utag_wr_hash;
+  logic                                  plru_fill;
+  logic      [   SetW-1:0]               plru_fill_set;
+  logic      [   WayW-1:0]               plru_fill_way;
+  logic      [   SetW-1:0]               plru_set;
+  logic      [  PlruW-1:0]               plru_bits;
+  logic      [   SetW-1:0]               coh_state_set;
+  gl_moesi_e [NumWays-1:0]               coh_state_row;
+  logic      [NumWays-1:0]               coh_owing_row;
+
+  // DATA ARRAY WIRES
+  logic [NumPipes-1:0]                 s1_req;
+  logic [NumPipes-1:0][   BankW-1:0]   s1_bank;
+  logic [NumPipes-1:0][    RowW-1:0]   s1_row;
+  logic [NumPipes-1:0]                 s1_gnt;
+  logic [NumPipes-1:0][   WordW-1:0]   s1_rdata;
+  logic [NumPipes-1:0]                 s2_req;
+  logic [NumPipes-1:0][   BankW-1:0]   s2_bank;
+  logic [NumPipes-1:0][    RowW-1:0]   s2_row;
+  logic [NumPipes-1:0]                 s2_gnt;
+  logic [NumPipes-1:0][   WordW-1:0]   s2_rdata;
+  logic                                coh_bank_req;
+  logic                                coh_bank_write;
+  logic [    RowW-1:0]                 coh_bank_row;
+  logic [NumBanks-1:0][WordW-1:0]      coh_bank_wdata;
+  logic                                coh_bank_gnt;
+  logic [NumBanks-1:0][WordW-1:0]      coh_bank_rdata;
+
+  // MSHR WIRES
+  logic         [NumPipes-1:0] miss_valid;
+  gl_miss_req_t [NumPipes-1:0] miss_req;
+  gl_miss_res_e [NumPipes-1:0] miss_res;
+  logic         [NumPipes-1:0] fill_valid;
+  gl_fill_rsp_t [NumPipes-1:0] fill_rsp;
+  logic         [NumPipes-1:0] fill_stop;
+
+  logic                                inst_valid;
+  gl_install_t                         inst;
+  logic                                inst_stop;
+  logic                                inst_done;
+  gl_inst_kind_e                       inst_done_kind;
+  logic      [MshrW-1:0]               inst_done_index;
+  logic      [NumFb-1:0]               fb_valid;
+  logic      [NumFb-1:0][   LineW-1:0] fb_line;
+  gl_moesi_e [NumFb-1:0]               fb_state;
+  logic      [NumFb-1:0][LineBits-1:0] fb_data;
+  logic                                fb_snoop;
+  logic      [MshrW-1:0]               fb_snoop_index;
+  gl_moesi_e                           fb_snoop_state;
+  logic      [NumMshr-1:0]             mshr_valid;
+  logic      [NumMshr-1:0][LineW-1:0]  mshr_line;
+  logic      [NumMshr-1:0]             mshr_upgrade;
+  logic                                upg_convert;
+  logic      [MshrW-1:0]               upg_convert_index;
+  logic      [NumVb-1:0]               vb_valid;
+  logic      [NumVb-1:0][LineW-1:0]    vb_line;
+  logic                                vb_busy;
+  logic      [NumSt-1:0]               st_wake;
+  logic      [NumSt-1:0]               st_wake_err;
+  logic                                amo_wake;
+  logic                                amo_wake_err;
+  logic                                mshr_busy;
+  logic                                err_fill;
+  logic      [LineW-1:0]               err_fill_line;
+  logic                                mshr_err_proto;
+
+  // FABRIC PORT WIRES
+  logic             link_up;
+  logic             fab_err_proto;
+  logic             mshr_req_valid;
+  gl_req_flit_t     mshr_req;
+  logic             mshr_req_stop;
+  logic             mshr_ack_valid;
+  gl_rsp_out_flit_t mshr_ack;
+  logic             mshr_ack_stop;
+  logic             mshr_comp_valid;
+  gl_rsp_in_flit_t  mshr_comp;
+  logic             mshr_comp_stop;
+  logic             mshr_dat_valid;
+  gl_dat_in_flit_t  mshr_dat;
+  logic             mshr_dat_stop;
+  logic             coh_req_valid;
+  gl_req_flit_t     coh_req;
+  logic             coh_req_stop;
+  logic [2:0]       coh_req_count;
+  logic             coh_rsp_valid;
+  gl_rsp_out_flit_t coh_rsp;
+  logic             coh_rsp_stop;
+  logic             coh_dat_valid;
+  gl_dat_out_flit_t coh_dat;
+  logic             coh_dat_stop;
+  logic             coh_snp_valid;
+  gl_snp_flit_t     coh_snp;
+  logic             coh_snp_stop;
+  logic             coh_wb_valid;
+  gl_rsp_in_flit_t  coh_wb;
+  logic             coh_wb_stop;
+
+  // STATE PIPE WIRES
+  logic                notice_mark;
+  logic [NumPipes-1:0] notice_clear;
+  logic                snp_wait;
+  logic                coh_err_proto;
+
+
+  // UNITS NOT YET BUILT
+  // The store buffer, the atomic unit and the register file are not in this
+  // release: their channels stay stopped, and the way predictor is enabled.
+  logic                             wp_enable;
+  logic [NumPipes-1:0][  PaW-1:3]   fwd_wpa;
+  logic [NumPipes-1:0][      7:0]   fwd_mask;
+  logic [NumPipes-1:0][WordW-1:0]   fwd_data;
+  logic                             st_bank_gnt;
+  logic [WordW-1:0]                 st_bank_rdata;
+  logic                             amo_bank_gnt;
+  logic [WordW-1:0]                 amo_bank_rdata;
+  gl_miss_res_e                     perm_res;
+
+  assign wp_enable       = 1'b1;
+  assign fwd_mask        = '0;
+  assign fwd_data        = '0;
+  assign st_stop_o       = 1'b1;
+  assign amo_req_stop_o  = 1'b1;
+  assign amo_rsp_valid_o = 1'b0;
+  assign amo_rsp_o       = '0;
+  assign reg_req_stop_o  = 1'b1;
+  assign reg_rsp_valid_o = 1'b0;
+  assign reg_rsp_o       = '0;
+  assign sb_empty_o      = 1'b1;
+  assign err_irq_o       = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{st_valid_i, st_i, amo_req_valid_i, amo_req_i, amo_rsp_stop_i,
+                           reg_req_valid_i, reg_req_i, reg_rsp_stop_i, fwd_wpa, st_bank_gnt,
+                           st_bank_rdata, amo_bank_gnt, amo_bank_rdata, perm_res, st_wake,
+                           st_wake_err, amo_wake, amo_wake_err, mshr_busy, err_fill,
+                           err_fill_line, mshr_err_proto, fab_err_proto, coh_err_proto,
+                           link_up, vb_busy, snp_wait, coh_req_count};
+
+  // LOAD PIPES
+  for (genvar p = 0; p < NumPipes; p++) begin : g_pipe
+    gl_ld_pipe #(
+      .Cfg      (Cfg),
+      .PipeIndex(p),
+      .ld_req_t (ld_req_t),
+      .ld_pa_t  (ld_pa_t),
+      .ld_rsp_t (ld_rsp_t),
+      .ld_kill_t(ld_kill_t)
+    ) u_ld_pipe (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ld_req_valid_i   (ld_req_valid_i[p]),
+      .ld_req_i         (ld_req_i[p]),
+      .ld_req_stop_o    (ld_req_stop_o[p]),
+      .ld_pa_valid_i    (ld_pa_valid_i[p]),
+      .ld_pa_i          (ld_pa_i[p]),
+      .ld_pa_stop_o     (ld_pa_stop_o[p]),
+      .ld_rsp_valid_o   (ld_rsp_valid_o[p]),
+      .ld_rsp_o         (ld_rsp_o[p]),
+      .ld_rsp_stop_i    (ld_rsp_stop_i[p]),
+      .ld_kill_valid_i  (ld_kill_valid_i),
+      .ld_kill_i        (ld_kill_i),
+      .wp_enable_i      (wp_enable),
+      .tag_rd_o         (tag_rd[p]),
+      .tag_rd_set_o     (tag_rd_set[p]),
+      .tag_rd_gnt_i     (tag_rd_gnt[p]),
+      .tag_rd_row_i     (tag_rd_row[p]),
+      .utag_set_o       (utag_set[p]),
+      .utag_row_i       (utag_row[p]),
+      .utag_valid_i     (utag_valid[p]),
+      .utag_train_o     (utag_train[p]),
+      .utag_train_set_o (utag_train_set[p]),
+      .utag_train_way_o (utag_train_way[p]),
+      .utag_train_hash_o(utag_train_hash[p]),
+      .state_set_o      (state_set[p]),
+      .state_row_i      (state_row[p]),
+      .plru_hit_o       (plru_hit[p]),
+      .plru_hit_set_o   (plru_hit_set[p]),
+      .plru_hit_way_o   (plru_hit_way[p]),
+      .s1_req_o         (s1_req[p]),
+      .s1_bank_o        (s1_bank[p]),
+      .s1_row_o         (s1_row[p]),
+      .s1_gnt_i         (s1_gnt[p]),
+      .s1_rdata_i       (s1_rdata[p]),
+      .s2_req_o         (s2_req[p]),
+      .s2_bank_o        (s2_bank[p]),
+      .s2_row_o         (s2_row[p]),
+      .s2_gnt_i         (s2_gnt[p]),
+      .s2_rdata_i       (s2_rdata[p]),
+      .fwd_wpa_o        (fwd_wpa[p]),
+      .fwd_mask_i       (fwd_mask[p]),
+      .fwd_data_i       (fwd_data[p]),
+      .miss_valid_o     (miss_valid[p]),
+      .miss_req_o       (miss_req[p]),
+      .miss_res_i       (miss_res[p]),
+      .fill_valid_i     (fill_valid[p]),
+      .fill_rsp_i       (fill_rsp[p]),
+      .fill_stop_o      (fill_stop[p]),
+      .notice_mark_i    (notice_mark),
+      .notice_clear_o   (notice_clear[p])
+    );
+  end
+
+  // TAG ARRAY
+  gl_tag_arr #(
+    .Cfg(Cfg)
+  ) u_tag_arr (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .tag_rd_i         (tag_rd),
+    .tag_rd_set_i     (tag_rd_set),
+    .tag_rd_gnt_o     (tag_rd_gnt),
+    .tag_rd_row_o     (tag_rd_row),
+    .utag_set_i       (utag_set),
+    .utag_row_o       (utag_row),
+    .utag_valid_o     (utag_valid),
+    .utag_train_i     (utag_train),
+    .utag_train_set_i (utag_train_set),
+    .utag_train_way_i (utag_train_way),
+    .utag_train_hash_i(utag_train_hash),
+    .state_set_i      (state_set),
+    .state_row_o      (state_row),
+    .plru_hit_i       (plru_hit),
+    .plru_hit_set_i   (plru_hit_set),
+    .plru_hit_way_i   (plru_hit_way),
+    .sh_rd_i          (sh_rd),
+    .sh_rd_set_i      (sh_rd_set),
+    .sh_rd_row_o      (sh_rd_row),
+    .row_wr_i         (row_wr),
+    .row_wr_set_i     (row_wr_set),
+    .row_wr_row_i     (row_wr_row),
+    .state_wr_i       (state_wr),
+    .state_wr_set_i   (state_wr_set),
+    .state_wr_way_i   (state_wr_way),
+    .state_wr_state_i (state_wr_state),
+    .state_wr_owing_i (state_wr_owing),
+    .utag_wr_i        (utag_wr),
+    .utag_wr_set_i    (utag_wr_set),
+    .utag_wr_way_i    (utag_wr_way),
+    .utag_wr_hash_i   (utag_wr_hash),
+    .plru_fill_i      (plru_fill),
+    .plru_fill_set_i  (plru_fill_set),
+    .plru_fill_way_i  (plru_fill_way),
+    .plru_set_i       (plru_set),
+    .plru_bits_o      (plru_bits),
+    .coh_state_set_i  (coh_state_set),
+    .coh_state_row_o  (coh_state_row),
+    .coh_owing_row_o  (coh_owing_row)
+  );
+
+  // DATA ARRAY
+  gl_data_arr #(
+    .Cfg(Cfg)
+  ) u_data_arr (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .s1_req_i   (s1_req),
+    .s1_bank_i  (s1_bank),
+    .s1_row_i   (s1_row),
+    .s1_gnt_o   (s1_gnt),
+    .s1_rdata_o (s1_rdata),
+    .s2_req_i   (s2_req),
+    .s2_bank_i  (s2_bank),
+    .s2_row_i   (s2_row),
+    .s2_gnt_o   (s2_gnt),
+    .s2_rdata_o (s2_rdata),
+    .st_req_i   (1'b0),
+    .st_bank_i  ('0),
+    .st_i       ('0),
+    .st_gnt_o   (st_bank_gnt),
+    .st_rdata_o (st_bank_rdata),
+    .amo_req_i  (1'b0),
+    .amo_bank_i ('0),
+    .amo_i      ('0),
+    .amo_gnt_o  (amo_bank_gnt),
+    .amo_rdata_o(amo_bank_rdata),
+    .coh_req_i  (coh_bank_req),
+    .coh_write_i(coh_bank_write),
+    .coh_row_i  (coh_bank_row),
+    .coh_wdata_i(coh_bank_wdata),
+    .coh_gnt_o  (coh_bank_gnt),
+    .coh_rdata_o(coh_bank_rdata)
+  );
+
+  // MSHRS AND FILL BUFFER
+  gl_mshr #(
+    .Cfg(Cfg)
+  ) u_mshr (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .miss_valid_i       (miss_valid),
+    .miss_req_i         (miss_req),
+    .miss_res_o         (miss_res),
+    .perm_valid_i       (1'b0),
+    .perm_req_i         ('0),
+    .perm_res_o         (perm_res),
+    .vb_valid_i         (vb_valid),
+    .vb_line_i          (vb_line),
+    .ld_kill_valid_i    (ld_kill_valid_i),
+    .ld_kill_i          (ld_kill_i),
+    .fill_valid_o       (fill_valid),
+    .fill_rsp_o         (fill_rsp),
+    .fill_stop_i        (fill_stop),
+    .req_valid_o        (mshr_req_valid),
+    .req_flit_o         (mshr_req),
+    .req_stop_i         (mshr_req_stop),
+    .dat_valid_i        (mshr_dat_valid),
+    .dat_flit_i         (mshr_dat),
+    .dat_stop_o         (mshr_dat_stop),
+    .comp_valid_i       (mshr_comp_valid),
+    .comp_flit_i        (mshr_comp),
+    .comp_stop_o        (mshr_comp_stop),
+    .ack_valid_o        (mshr_ack_valid),
+    .ack_flit_o         (mshr_ack),
+    .ack_stop_i         (mshr_ack_stop),
+    .inst_valid_o       (inst_valid),
+    .inst_o             (inst),
+    .inst_stop_i        (inst_stop),
+    .inst_done_i        (inst_done),
+    .inst_done_kind_i   (inst_done_kind),
+    .inst_done_index_i  (inst_done_index),
+    .fb_valid_o         (fb_valid),
+    .fb_line_o          (fb_line),
+    .fb_state_o         (fb_state),
+    .fb_data_o          (fb_data),
+    .fb_snoop_i         (fb_snoop),
+    .fb_snoop_index_i   (fb_snoop_index),
+    .fb_snoop_state_i   (fb_snoop_state),
+    .mshr_valid_o       (mshr_valid),
+    .mshr_line_o        (mshr_line),
+    .mshr_upgrade_o     (mshr_upgrade),
+    .upg_convert_i      (upg_convert),
+    .upg_convert_index_i(upg_convert_index),
+    .st_wake_o          (st_wake),
+    .st_wake_err_o      (st_wake_err),
+    .amo_wake_o         (amo_wake),
+    .amo_wake_err_o     (amo_wake_err),
+    .busy_o             (mshr_busy),
+    .err_fill_o         (err_fill),
+    .err_fill_line_o    (err_fill_line),
+    .err_proto_o        (mshr_err_proto),
+    .err_clear_i        (1'b0)
+  );
+
+  // STATE PIPE
+  gl_coh #(
+    .Cfg(Cfg)
+  ) u_coh (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .snp_valid_i        (coh_snp_valid),
+    .snp_i              (coh_snp),
+    .snp_stop_o         (coh_snp_stop),
+    .rsp_valid_o        (coh_rsp_valid),
+    .rsp_o              (coh_rsp),
+    .rsp_stop_i         (coh_rsp_stop),
+    .req_valid_o        (coh_req_valid),
+    .req_o              (coh_req),
+    .req_stop_i         (coh_req_stop),
+    .wb_valid_i         (coh_wb_valid),
+    .wb_i               (coh_wb),
+    .wb_stop_o          (coh_wb_stop),
+    .dat_valid_o        (coh_dat_valid),
+    .dat_o              (coh_dat),
+    .dat_stop_i         (coh_dat_stop),
+    .inst_valid_i       (inst_valid),
+    .inst_i             (inst),
+    .inst_stop_o        (inst_stop),
+    .inst_done_o        (inst_done),
+    .inst_done_kind_o   (inst_done_kind),
+    .inst_done_index_o  (inst_done_index),
+    .fb_valid_i         (fb_valid),
+    .fb_line_i          (fb_line),
+    .fb_state_i         (fb_state),
+    .fb_data_i          (fb_data),
+    .fb_snoop_o         (fb_snoop),
+    .fb_snoop_index_o   (fb_snoop_index),
+    .fb_snoop_state_o   (fb_snoop_state),
+    .mshr_valid_i       (mshr_valid),
+    .mshr_line_i        (mshr_line),
+    .mshr_upgrade_i     (mshr_upgrade),
+    .upg_convert_o      (upg_convert),
+    .upg_convert_index_o(upg_convert_index),
+    .vb_valid_o         (vb_valid),
+    .vb_line_o          (vb_line),
+    .vb_busy_o          (vb_busy),
+    .sh_rd_o            (sh_rd),
+    .sh_rd_set_o        (sh_rd_set),
+    .sh_rd_row_i        (sh_rd_row),
+    .row_wr_o           (row_wr),
+    .row_wr_set_o       (row_wr_set),
+    .row_wr_row_o       (row_wr_row),
+    .state_wr_o         (state_wr),
+    .state_wr_set_o     (state_wr_set),
+    .state_wr_way_o     (state_wr_way),
+    .state_wr_state_o   (state_wr_state),
+    .state_wr_owing_o   (state_wr_owing),
+    .utag_wr_o          (utag_wr),
+    .utag_wr_set_o      (utag_wr_set),
+    .utag_wr_way_o      (utag_wr_way),
+    .utag_wr_hash_o     (utag_wr_hash),
+    .plru_fill_o        (plru_fill),
+    .plru_fill_set_o    (plru_fill_set),
+    .plru_fill_way_o    (plru_fill_way),
+    .plru_set_o         (plru_set),
+    .plru_bits_i        (plru_bits),
+    .coh_state_set_o    (coh_state_set),
+    .coh_state_row_i    (coh_state_row),
+    .coh_owing_row_i    (coh_owing_row),
+    .bank_req_o         (coh_bank_req),
+    .bank_write_o       (coh_bank_write),
+    .bank_row_o         (coh_bank_row),
+    .bank_wdata_o       (coh_bank_wdata),
+    .bank_gnt_i         (coh_bank_gnt),
+    .bank_rdata_i       (coh_bank_rdata),
+    .lock_valid_i       ('0),
+    .lock_line_i        ('0),
+    .lock_way_i         ('0),
+    .snp_wait_o         (snp_wait),
+    .evn_valid_o        (evn_valid_o),
+    .evn_o              (evn_o),
+    .evn_stop_i         (evn_stop_i),
+    .notice_mark_o      (notice_mark),
+    .notice_clear_i     (notice_clear),
+    .err_proto_o        (coh_err_proto)
+  );
+
+  // FABRIC PORT
+  gl_fab #(
+    .Cfg           (Cfg),
+    .req_flit_t    (req_flit_t),
+    .snp_flit_t    (snp_flit_t),
+    .rsp_out_flit_t(rsp_out_flit_t),
+    .rsp_in_flit_t (rsp_in_flit_t),
+    .dat_out_flit_t(dat_out_flit_t),
+    .dat_in_flit_t (dat_in_flit_t)
+  ) u_fab (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .link_up_o        (link_up),
+    .proto_err_o      (fab_err_proto),
+    .mshr_req_valid_i (mshr_req_valid),
+    .mshr_req_i       (mshr_req),
+    .mshr_req_stop_o  (mshr_req_stop),
+    .mshr_ack_valid_i (mshr_ack_valid),
+    .mshr_ack_i       (mshr_ack),
+    .mshr_ack_stop_o  (mshr_ack_stop),
+    .mshr_comp_valid_o(mshr_comp_valid),
+    .mshr_comp_o      (mshr_comp),
+    .mshr_comp_stop_i (mshr_comp_stop),
+    .mshr_dat_valid_o (mshr_dat_valid),
+    .mshr_dat_o       (mshr_dat),
+    .mshr_dat_stop_i  (mshr_dat_stop),
+    .coh_req_valid_i  (coh_req_valid),
+    .coh_req_i        (coh_req),
+    .coh_req_stop_o   (coh_req_stop),
+    .coh_req_count_o  (coh_req_count),
+    .coh_rsp_valid_i  (coh_rsp_valid),
+    .coh_rsp_i        (coh_rsp),
+    .coh_rsp_stop_o   (coh_rsp_stop),
+    .coh_dat_valid_i  (coh_dat_valid),
+    .coh_dat_i        (coh_dat),
+    .coh_dat_stop_o   (coh_dat_stop),
+    .coh_snp_valid_o  (coh_snp_valid),
+    .coh_snp_o        (coh_snp),
+    .coh_snp_stop_i   (coh_snp_stop),
+    .coh_wb_valid_o   (coh_wb_valid),
+    .coh_wb_o         (coh_wb),
+    .coh_wb_stop_i    (coh_wb_stop),
+    .link_req_o       (link_req_o),
+    .link_ack_i       (link_ack_i),
+    .req_valid_o      (req_valid_o),
+    .req_flit_o       (req_flit_o),
+    .req_credit_i     (req_credit_i),
+    .snp_valid_i      (snp_valid_i),
+    .snp_flit_i       (snp_flit_i),
+    .snp_credit_o     (snp_credit_o),
+    .rsp_out_valid_o  (rsp_out_valid_o),
+    .rsp_out_flit_o   (rsp_out_flit_o),
+    .rsp_out_credit_i (rsp_out_credit_i),
+    .rsp_in_valid_i   (rsp_in_valid_i),
+    .rsp_in_flit_i    (rsp_in_flit_i),
+    .rsp_in_credit_o  (rsp_in_credit_o),
+    .dat_out_valid_o  (dat_out_valid_o),
+    .dat_out_flit_o   (dat_out_flit_o),
+    .dat_out_credit_i (dat_out_credit_i),
+    .dat_in_valid_i   (dat_in_valid_i),
+    .dat_in_flit_i    (dat_in_flit_i),
+    .dat_in_credit_o  (dat_in_credit_o)
+  );
+
 endmodule

@@ -1,0 +1,385 @@
+State pipe
+==========
+
+The state pipe in ``gl_coh`` is the only writer of tag rows and line state.
+It takes one operation a cycle through three stages. T0 admits the operation
+and reads the shadow tag row, T1 compares and decides, and T2 writes the tag
+array and queues bank accesses and messages. Nothing after T0 ever stops the
+pipe, because an operation enters only when every queue slot and buffer line
+it may need downstream is reserved. The load pipes read tags and state but
+never write them, so every race between a load and a change of state is
+settled by the cycle in which T2 writes.
+
+Operations
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Source and purpose
+   * - snoop
+     - SNP in from the fabric port, or a snoop wait slot
+   * - first install pass
+     - a fill buffer line offered on the install channel (``gl_install_t``
+       kind ``InstFill``). It picks the victim, writes the victim's state to
+       I and the new tag, and queues the fill write.
+   * - second install pass
+     - a fill buffer line whose data has landed in the banks. It writes the
+       granted state and signals ``inst_done_o``.
+   * - upgrade
+     - a granted Upgrade on the install channel (kind ``InstUpgrade``). It
+       writes M and signals ``inst_done_o``, after which the MSHR sends
+       CompAck.
+   * - owed read-out
+     - a way or fill buffer line that owes snoop data, once a snoop data
+       buffer line is free
+
+Store permission, atomics, CBOs and the flush walker are later operations of
+the same pipe. Until they are built, the line locks and LR hold windows they
+open reach ``gl_coh`` as inputs (``lock_valid_i``, ``lock_line_i``,
+``lock_way_i``), one entry per locked or held line.
+
+T0: admission
+-------------
+
+T0 admits nothing in a cycle when T2 writes a tag row, because the shadow
+copy has one port, or when T1 sends an operation back. Otherwise the first
+source in this list that can go is admitted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Source
+     - Reserved at admission
+   * - replay register
+     - kept from the first admission
+   * - woken snoop (wait slot)
+     - kept from the first admission
+   * - SNP in
+     - an RSP slot and an owed data slot
+   * - second install pass
+     - nothing
+   * - install channel
+     - a victim buffer line and a REQ slot (also taken by an upgrade)
+   * - first pass that found no victim before
+     - a victim buffer line and a REQ slot
+   * - owed read-out
+     - a snoop data buffer line, in a cycle without a snoop in T1
+
+A notice slot is never reserved, because a full notice queue folds into one
+``all_lines`` notice. The bank queue has an entry for every fill buffer,
+victim buffer and snoop data buffer line, so it never fills either.
+
+The owed data slots (8) are our addition to the plan. A snoop answered while
+both snoop data buffer lines are busy leaves its data in its way or fill
+buffer line, and the slot holds the snoop id and the place. A snoop therefore
+stops at T0 only when eight owed lines already wait behind a stopped DAT out.
+
+T1: compare and decide
+----------------------
+
+T1 compares the shadow row read in T0 with the line's tag, reads the states
+and owing flags of the set, and compares the fill buffer, the victim buffer
+and the MSHRs. A way hits in any state but I. If T2 holds an operation on the
+same set, the T1 operation goes back to T0 through the replay register and
+reads the row again.
+
+A snoop is answered from the first place that holds the line, in this order:
+a way, the fill buffer (its granted state, unless a snoop already left it in
+I), the victim buffer (unless already stale).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Line found in
+     - SnpShared
+     - SnpUnique
+     - SnpInvalid
+   * - M
+     - O, data
+     - I, data
+     - I
+   * - O
+     - O, data
+     - I, data
+     - I
+   * - E
+     - S
+     - I
+     - I
+   * - S
+     - S
+     - I
+     - I
+   * - nowhere
+     - I
+     - I
+     - I
+   * - victim buffer
+     - I, data
+     - I, data
+     - I
+
+* A snoop whose line is locked or held moves to a wait slot and is woken
+  when the line is free. While any snoop waits, ``snp_wait_o`` is high and
+  the lock owners open no new lock or hold window, except that an SC with a
+  valid reservation may lock its held line.
+* Data goes to a free snoop data buffer line. With none free, the data stays
+  where it is: the way is written with the owing flag, or the fill buffer
+  line keeps it. The snoop is answered at once either way.
+* A snoop that leaves a way in I while an MSHR holds an Upgrade for the line
+  converts that MSHR to a read for a unique copy (``upg_convert_o``).
+* A victim buffer hit marks the entry stale, and the victim buffer line then
+  sends the SnpData itself.
+
+A first install pass decides as follows.
+
+#. If its fill buffer line owes snoop data, the pass goes back to waiting
+   and releases its reservations.
+#. If a snoop has left the granted state in I, nothing is installed and the
+   pass only signals ``inst_done_o``.
+#. Otherwise an invalid way is taken first (state I, not owing, not being
+   filled by another install). Failing that, the tree pseudo-LRU walk takes a
+   way that is not locked, not owing, not being filled, and not in S or O
+   while an MSHR of the same set holds an Upgrade. The set compare is cheaper
+   than a tag compare per MSHR and way, and it only ever skips more ways.
+#. With no such way, the pass goes back to waiting.
+
+A second pass whose fill buffer line owes snoop data goes back to waiting
+too. A snoop can leave owed data in the line after the pass was admitted,
+and the line must keep it until it has been copied out.
+
+T2: writes and messages
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - T2 action
+   * - snoop
+     - state and owing flag of the hit way, or ``fb_snoop_o``, or the victim
+       buffer entry marked stale; SnpResp queued; snoop read queued or fill
+       buffer data copied to the snoop data buffer; ``EvnSnoop`` notice when
+       a valid line becomes I
+   * - first pass
+     - whole row written with the new tag in the victim way and the victim's
+       state written to I; a dirty victim (M or O) goes to the victim buffer
+       with WriteBack and a clean one (E or S) sends Evict; ``EvnReplace``
+       notice; one bank queue entry for the victim read, then the fill write
+   * - second pass
+     - state from the fill buffer line (a snoop may have changed it),
+       micro-tag and pseudo-LRU fill, ``inst_done_o``
+   * - upgrade
+     - state M, ``inst_done_o``
+   * - owed read-out
+     - snoop read queued and owing flag cleared, or fill buffer data copied
+       to the snoop data buffer
+
+Install ordering follows from the two passes. The victim is I before its
+data can be overwritten, and the fill write sits in the same bank queue
+entry behind the victim read. The new state is written by the second pass,
+which is admitted only after the fill write has landed. In between, a load
+finds the new tag in I, misses and gets RETRY from the fill buffer compare,
+and a snoop finds the line in the fill buffer.
+
+The bank queue is a FIFO in front of the data array's line port. A line
+operation is granted on all eight banks at once, and read data is captured
+one cycle after the grant. The victim buffer sends WbData after WbGo, and a
+stale entry frees on WbStale once its SnpData has left. DAT out takes snoop
+data ahead of writebacks, sends the two beats of a line back to back, and
+holds one line in its output buffer.
+
+Stalls
+------
+
+Only these stalls exist, and there are no bypasses.
+
+* T0 issues no shadow read in a cycle when T2 writes a row.
+* An operation in T1 on the set of the operation in T2 goes back to T0 and
+  reads the row again. T0 admits nothing in that cycle, so the replay
+  register is free and goes first in the next cycle.
+* A store or atomic locks its line from its T1 grant until its bank write
+  has landed (at most 3 cycles). An LR holds its line for the programmable
+  window (at most 16 cycles).
+* A snoop that meets a locked or held line waits in a slot. While any snoop
+  waits, no new lock or window opens, except for an SC with a valid
+  reservation on its held line.
+* An install writes the victim's state to I before the fill data, and the
+  new state after it.
+
+Eviction notices
+----------------
+
+T2 pushes a notice for every line that leaves a valid state, and raises
+``notice_mark_o`` in the same cycle. A notice is released once every load
+pipe has shown ``notice_clear_i`` in a later cycle. When the queue
+(``Cfg.NumNotice`` entries) is full, its entries fold into one ``all_lines``
+notice, which is released the same way and goes out ahead of later notices.
+
+Model
+-----
+
+``model/gl_state_pipe.m`` is the state pipe of one set, cycle by cycle, with
+the stalls above and no others. One rule is the clock. It moves the
+operations from T0 to T2, grants the bank queue or lands a locked write, and
+counts down the hold window. The other rules are the home, the MSHRs and an
+atomic source, and at most one of them fires between two clocks. Data is a
+line name and a flag that says whether it is the latest copy, so a stale or
+misplaced copy is seen wherever it is sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Size
+     - Value
+   * - ways, lines mapping to the set (symmetric)
+     - 2, 3
+   * - fill, victim and snoop data buffer lines
+     - 2, 1, 1
+   * - RSP slots, snoops open at once
+     - 1, 1
+   * - reads in MSHRs and the fill buffer
+     - 2
+   * - hold window, lock
+     - 4 cycles, 3 cycles
+
+It checks the following.
+
+* No row is written from a stale read (asserted at every row write).
+* No two ways hold one line, and no line is both in a way and in the fill
+  buffer.
+* A valid way holds its own line's data.
+* No store data is lost. A locked write lands only in its own line in M, and
+  the latest copy of every line is always somewhere: in memory, a way, or
+  the fill, victim or snoop data buffer.
+* SnpData and WbData carry the latest data.
+* An Upgrade is answered with Comp only while the line is still in S or O,
+  so a line with an open Upgrade is never a victim.
+* An SC admitted while its window is open succeeds.
+* A snoop waits in a slot for at most the hold window and one lock.
+* Every case below is reached (``cover``): a snoop waits, an operation goes
+  back to T0, a way and a fill buffer line owe data, a snoop finds the victim
+  buffer, a dirty victim waits for WbGo, an SC holds its lock, an LR window
+  is open, an SC is admitted inside its window, a Comp is installed, and two
+  installs are between their passes.
+
+It leaves out the following, to stay under five minutes.
+
+* Loads. Their side is the fill and victim buffer compare, which the model
+  has as the rule that a read waits while its line is in either buffer.
+* The eviction notice queue and its order against load responses.
+* CBOs, WriteClean and the flush walker.
+* Stores. An SC locks its line exactly as a store does, so the store source
+  is switched off (``Stores``).
+* More than one open snoop. Snoops to other sets appear only as users of the
+  snoop data buffer, which they take while a snoop of this set is queued.
+* SnpInvalid. In the pipe it takes the same path as SnpUnique and only drops
+  the data flag, and the home sends it only where another holder keeps the
+  data, which this one-cache model cannot show.
+* CompData with E for a ReadUnique. Reads that share grant S or E, and a
+  ReadUnique is granted M.
+* Events in the same cycle. At most one home or requester event happens
+  between two clocks, which still allows every order of events.
+* Early landing. A locked write lands at the latest cycle (``EarlyLanding``).
+* Other requesters of the banks. The bank queue is granted in every cycle in
+  which no locked write lands.
+* Progress beyond the snoop bound. We stopped the liveness form (a quiet
+  state is reachable from every state) after it had run several times as
+  long as the state search, so install and victim buffer progress is covered
+  by the testbench instead.
+
+Counterexamples
+---------------
+
+Each stall can be switched off by a constant at the top of the model. With
+one switched off, the model stops at the first error below. The unit test in
+the last column covers the same case in the RTL, and each of them fails when
+the matching rule is taken out of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 54 28
+
+   * - Switched off
+     - First error
+     - Unit test
+   * - ``RowStall``
+     - An install's T2 writes the row in the cycle in which a second install
+       to the set reads it. The second install writes the old tag back over
+       the first one's way.
+     - ``coh_same_set``
+   * - ``SameSetReturn``
+     - An LR in T1 reads the state of a line whose second pass is in T2, sees
+       I, and asks for an Upgrade of a line that is already in E.
+     - ``coh_same_set``
+   * - ``LockLine``
+     - A SnpShared passes the line of a granted SC before the SC's write has
+       landed. The old data is sent, and the write lands in a line in O.
+     - ``coh_lock_wait``
+   * - ``HoldLine``
+     - A snoop on the reserved line goes ahead while the window is open and
+       clears the reservation, so an SC admitted inside the window fails.
+     - ``coh_lock_wait`` (held lines arrive as lock inputs)
+   * - ``KeepUpgrade``
+     - An install takes a line in S with an open Upgrade as its victim, and
+       Comp then arrives for a line that is gone.
+     - ``coh_upgrade_not_victim``
+   * - ``VictimFirst``
+     - The fill write lands before the victim read, and WbData carries the
+       new line's data.
+     - ``coh_evict``
+   * - ``StateAfterData``
+     - The new state is written by the first pass. The way is valid while
+       the line is still in the fill buffer, before its data has landed.
+     - ``coh_fill_buffer_snoop``
+   * - (none)
+     - A snoop leaves owed data in a fill buffer line whose second pass is
+       already in the pipe, and the pass frees the line together with the
+       data. The second pass check in T1 was added for this.
+     - ``coh_second_pass_snoop``
+
+``SnoopBlocksNew`` gives no error at this size. A longer wait needs a
+second lock owner that opens a new lock ahead of the woken snoop, and the one
+atomic source cannot, because the woken snoop goes first in T0. The rule is
+kept by the lock owners through ``snp_wait_o``, so its tests belong to the
+store buffer and the atomic unit.
+
+Runs
+----
+
+Two threads on a shared machine, rumur and ``cc -O2 -mcx16`` as in ``make
+model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+   * - as kept
+     - 3,965,366
+     - 23,307,266
+     - 120 s
+
+Rules for the neighbouring units
+--------------------------------
+
+* ``gl_mshr`` drops ``fb_valid_o`` in the cycle after ``inst_done_i`` and
+  applies ``fb_snoop_i`` and ``upg_convert_i`` at the same edge, because T1
+  of the next operation on the set reads them.
+* The lock owners (store buffer and atomic unit) present every locked line
+  and every line held by an LR window on ``lock_valid_i``, ``lock_line_i``
+  and ``lock_way_i``, and open no new lock or window while ``snp_wait_o`` is
+  high, except for an SC with a valid reservation on its held line.
+* The micro-tag written by the second pass is hashed from PA[27:12], because
+  ``gl_install_t`` carries no virtual page bits. A load whose virtual bits
+  differ mispredicts once and trains it.

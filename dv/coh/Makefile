@@ -1,0 +1,28 @@
+# State pipe testbench, one Verilator build per configuration, run per test and seed.
+SHELL   := /bin/bash
+ROOT    := $(abspath ../..)
+OUT     ?= $(ROOT)/build/dv/coh
+CFG     ?= large
+TEST    ?= snoop_table
+SEED    ?= 1
+RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv gl_coh_lookup.sv \
+             gl_coh_track.sv gl_coh_notice.sv gl_coh_buf.sv gl_coh.sv)
+TB      := gl_coh_tb.sv
+DEFS    := $(if $(filter small,$(CFG)),+define+GL_CFG_SMALL,)
+BIN     := $(OUT)/$(CFG)/Vgl_coh_tb
+
+.PHONY: build run
+build: $(BIN)
+
+$(BIN): $(RTL) $(TB) gl_coh_tests.svh Makefile
+	mkdir -p $(OUT)/$(CFG)
+	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
+	  --x-assign unique --x-initial unique $(DEFS) -I$(CURDIR) \
+	  --Mdir $(OUT)/$(CFG)/obj --top-module gl_coh_tb -o $(BIN) $(RTL) $(TB) \
+	  > $(OUT)/$(CFG)/build.log 2>&1 || { cat $(OUT)/$(CFG)/build.log; exit 1; }
+
+# a run passes only with a clean exit and the testbench's own verdict
+run: build
+	$(BIN) +test=$(TEST) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  | tee $(OUT)/$(CFG)/$(TEST)_$(SEED).log; \
+	  status=$${PIPESTATUS[0]}; [ $$status -eq 0 ] && grep -q "TEST PASSED" $(OUT)/$(CFG)/$(TEST)_$(SEED).log

@@ -1,0 +1,343 @@
+// Directed and random tests of the state pipe, included by gl_coh_tb.
+
+task automatic step(int unsigned cycles = 1);
+  repeat (cycles) @(negedge clk);
+endtask
+
+// wait until every snoop so far has been answered, data included
+task automatic wait_answers(int unsigned limit = 2000);
+  int unsigned waited = 0;
+  while ((exp_rsp.size() != 0 || exp_snp_data.size() != 0 || snp_queue.size() != 0)
+         && waited < limit) begin
+    step();
+    waited++;
+  end
+  if (waited >= limit) fail("snoop answers did not arrive");
+endtask
+
+task automatic wait_installs(int unsigned limit = 2000);
+  int unsigned waited = 0;
+  while ((inst_queue.size() != 0 || (|fb_valid)) && waited < limit) begin
+    step();
+    waited++;
+  end
+  if (waited >= limit) fail("installs did not finish");
+endtask
+
+function automatic int way_of(logic [LineW-1:0] line);
+  for (int w = 0; w < NumWays; w++) begin
+    if (st_mem[line[SetW-1:0]][w] != MoesiI && tag_mem[line[SetW-1:0]][w] == line[LineW-1:SetW]) begin
+      return w;
+    end
+  end
+  return -1;
+endfunction
+
+// Every stable state meets every snoop it can get. SnpInvalid goes only to
+// caches that the home does not record as owner.
+task automatic test_snoop_table();
+  gl_moesi_e grants[3] = '{MoesiS, MoesiE, MoesiM};
+  gl_snp_op_e ops[3] = '{SnpShared, SnpUnique, SnpInvalid};
+  int unsigned tag = 1;
+  foreach (grants[g]) begin
+    foreach (ops[o]) begin
+      logic [LineW-1:0] line = make_line((g * 3 + o) % NumSets, tag++);
+      if (ops[o] == SnpInvalid && grants[g] != MoesiS) continue;
+      fill(line, grants[g]);
+      settle();
+      snoop(line, ops[o]);
+      settle();
+      // O and S meet a second snoop
+      if (line_state(line) == MoesiO) snoop(line, SnpShared);
+      settle();
+      if (line_state(line) != MoesiI) snoop(line, SnpUnique);
+      settle();
+    end
+  end
+  snoop(make_line(5, 999), SnpShared);
+  snoop(make_line(6, 998), SnpUnique);
+  snoop(make_line(7, 997), SnpInvalid);
+  settle();
+endtask
+
+// A full set takes more fills: clean victims send Evict, dirty ones
+// WriteBack with the latest data.
+task automatic test_evict();
+  gl_moesi_e grants[3] = '{MoesiS, MoesiE, MoesiM};
+  for (int i = 0; i < NumWays + 6; i++) begin
+    fill(make_line(3, 100 + i), grants[i%3]);
+    if (i % 4 == 3) settle();
+  end
+  settle();
+  check_array();
+endtask
+
+// A snoop meets a dirty line that waits in the victim buffer: I with the
+// data, and the home answers the WriteBack with WbStale.
+task automatic test_victim_snoop();
+  logic [LineW-1:0] line;
+  home_hold = 1;
+  for (int i = 0; i < NumWays; i++) fill(make_line(9, 200 + i), MoesiM);
+  wait_installs();
+  fill(make_line(9, 300), MoesiE);
+  while (wb_waiting.size() == 0) step();
+  line = wb_waiting[0].line;
+  snoop(line, SnpShared);
+  wait_answers();
+  home_hold = 0;
+  settle();
+  if (snp_data_seen != 1) fail("victim buffer hit sent no SnpData");
+endtask
+
+// A snoop meets the line in the fill buffer, before the install and between
+// its two passes.
+task automatic test_fill_buffer_snoop();
+  logic [LineW-1:0] line_a = make_line(12, 400);
+  logic [LineW-1:0] line_b = make_line(12, 401);
+  logic [LineW-1:0] line_c = make_line(13, 402);
+
+  inst_hold = 1;
+  fill(line_a, MoesiM);
+  step(3);
+  snoop(line_a, SnpShared);
+  wait_answers();
+  inst_hold = 0;
+  settle();
+  if (line_state(line_a) != MoesiO) fail("fill buffer snoop did not leave O");
+
+  inst_hold = 1;
+  fill(line_b, MoesiE);
+  step(3);
+  snoop(line_b, SnpUnique);
+  wait_answers();
+  inst_hold = 0;
+  settle();
+
+  // hold the fill write so the line sits between the passes
+  bank_hold = 1;
+  fill(line_c, MoesiM);
+  step(10);
+  snoop(line_c, SnpUnique);
+  step(10);
+  bank_hold = 0;
+  settle();
+endtask
+
+// Installs to one set back to back, with snoops to the set between them. A
+// row written from a stale read would bring back an old tag.
+task automatic test_same_set();
+  for (int i = 0; i < NumWays / 2; i++) fill(make_line(20, 500 + i), MoesiE);
+  settle();
+  for (int round = 0; round < 4; round++) begin
+    for (int e = 0; e < NumFb; e++) fill(make_line(20, 600 + round * NumFb + e), MoesiM);
+    snoop(make_line(20, 500 + round), SnpShared);
+    snoop(make_line(20, 700 + round), SnpUnique);
+    wait_installs();
+    check_array();
+  end
+  settle();
+endtask
+
+// Comp writes M and signals the MSHR.
+task automatic test_upgrade();
+  logic [LineW-1:0] line = make_line(30, 800);
+  fill(line, MoesiS);
+  settle();
+  open_upgrade(3, line);
+  step(5);
+  comp(3);
+  settle();
+  if (upgrades_done != 1) fail("upgrade not done");
+  if (line_state(line) != MoesiM) fail("reference not in M after upgrade");
+endtask
+
+// A snoop that removes a line with an open Upgrade converts it.
+task automatic test_upgrade_convert();
+  logic [LineW-1:0] line_s = make_line(31, 810);
+  logic [LineW-1:0] line_o = make_line(32, 811);
+  fill(line_s, MoesiS);
+  fill(line_o, MoesiM);
+  settle();
+  snoop(line_o, SnpShared);
+  settle();
+  open_upgrade(4, line_s);
+  open_upgrade(5, line_o);
+  snoop(line_s, SnpUnique);
+  snoop(line_o, SnpUnique);
+  settle();
+  if (!converted[4] || !converted[5]) fail("upgrade not converted");
+  mshr_valid[4] = 1'b0;
+  mshr_valid[5] = 1'b0;
+endtask
+
+// A line with an open Upgrade is never a victim.
+task automatic test_upgrade_not_victim();
+  logic [LineW-1:0] line = make_line(33, 820);
+  fill(line, MoesiS);
+  settle();
+  open_upgrade(6, line);
+  for (int i = 0; i < NumWays + 2; i++) fill(make_line(33, 900 + i), MoesiE);
+  settle();
+  if (way_of(line) < 0) fail("line with an open Upgrade was replaced");
+  comp(6);
+  settle();
+endtask
+
+// With DAT out stopped, snoops are still answered at once. DAT out holds one
+// line in its output buffer and the snoop data buffer the next ones; data
+// beyond that stays owed in its way or fill buffer line.
+task automatic test_owed_data();
+  int unsigned owing;
+  int unsigned held = Cfg.NumSnpDataBuf + 1;
+  for (int i = 0; i < held + 2; i++) fill(make_line(40 + i, 1000 + i), MoesiM);
+  settle();
+  dat_hold = 1;
+  for (int i = 0; i < held + 2; i++) snoop(make_line(40 + i, 1000 + i), SnpShared);
+  while (exp_rsp.size() != 0) step();
+  step(5);
+  owing = 0;
+  for (int i = 0; i < held + 2; i++) begin
+    int w = way_of(make_line(40 + i, 1000 + i));
+    if (w >= 0 && owe_mem[40+i][w]) owing++;
+  end
+  if (owing != 2) fail($sformatf("%0d ways owe data, expected 2", owing));
+
+  // owed data in the fill buffer holds up its install
+  inst_hold = 1;
+  fill(make_line(48, 1100), MoesiM);
+  step(2);
+  snoop(make_line(48, 1100), SnpUnique);
+  while (exp_rsp.size() != 0) step();
+  inst_hold = 0;
+  step(50);
+  if (!fb_valid[0] && !fb_valid[1]) fail("install went ahead of owed data");
+  dat_hold = 0;
+  settle();
+endtask
+
+// A snoop meets a line whose second install pass is already in the pipe,
+// while DAT out is stopped, so its data stays owed in the fill buffer line.
+// The bank grant is released at every offset from the snoop.
+task automatic test_second_pass_snoop();
+  int unsigned held = Cfg.NumSnpDataBuf + 1;
+  for (int offset = 0; offset < 8; offset++) begin
+    logic [LineW-1:0] line = make_line(63, 1700 + offset);
+    for (int i = 0; i < held; i++) fill(make_line(60 + i, 1600 + offset * held + i), MoesiM);
+    settle();
+    dat_hold = 1;
+    for (int i = 0; i < held; i++) snoop(make_line(60 + i, 1600 + offset * held + i), SnpUnique);
+    while (exp_rsp.size() != 0) step();
+    bank_hold = 1;
+    fill(line, MoesiM);
+    step(8);
+    if (offset < 4) begin
+      bank_hold = 0;
+      step(offset);
+      snoop(line, SnpShared);
+    end else begin
+      snoop(line, SnpShared);
+      step(offset - 4);
+      bank_hold = 0;
+    end
+    while (exp_rsp.size() != 0) step();
+    step(20);
+    dat_hold = 0;
+    settle();
+  end
+endtask
+
+// A snoop on a locked line waits in a slot, and a locked way is no victim.
+task automatic test_lock_wait();
+  logic [LineW-1:0] line = make_line(50, 1200);
+  int w;
+  fill(line, MoesiM);
+  settle();
+  w = way_of(line);
+  lock_valid[0] = 1'b1;
+  lock_line[0] = line;
+  lock_way[0] = WayW'(w);
+  snoop(line, SnpUnique);
+  step(40);
+  if (!exp_rsp.exists((next_snp_id + (1 << SnpIdW) - 1) % (1 << SnpIdW))) begin
+    fail("snoop answered on a locked line");
+  end
+  if (!snp_wait) fail("snp_wait_o low with a snoop waiting");
+
+  // other snoops and installs go on meanwhile
+  for (int i = 0; i < NumWays + 2; i++) fill(make_line(50, 1300 + i), MoesiE);
+  snoop(make_line(51, 1400), SnpShared);
+  step(200);
+  lock_valid[0] = 1'b0;
+  settle();
+endtask
+
+// More lines leave than the notice queue holds while notices are stopped.
+task automatic test_notice_overflow();
+  for (int i = 0; i < 12; i++) fill(make_line(55 + i % 2, 1500 + i), MoesiS);
+  settle();
+  evn_stop_pct = 100;
+  for (int i = 0; i < 12; i++) snoop(make_line(55 + i % 2, 1500 + i), SnpUnique);
+  wait_answers();
+  step(20);
+  evn_stop_pct = 0;
+  settle();
+  if (all_lines_seen == 0) fail("no all_lines notice after overflow");
+endtask
+
+// Random fills and snoops over few lines, with backpressure on every channel.
+// Two operations are never open on one set at once, so the reference can
+// tell every answer without knowing the victim choice.
+task automatic test_random();
+  int unsigned sets  [2] = '{2, 34};
+  gl_moesi_e   grants[3] = '{MoesiS, MoesiE, MoesiM};
+  rsp_stop_pct = 30;
+  req_stop_pct = 30;
+  dat_stop_pct = 30;
+  evn_stop_pct = 30;
+  bank_gnt_pct = 60;
+  for (int n = 0; n < 600; n++) begin
+    int unsigned             set = sets[$urandom%2];
+    logic        [LineW-1:0] line = make_line(set, 1 + $urandom % (NumWays + 6));
+    bit                      busy = 0;
+    foreach (inst_queue[i]) if (inst_queue[i].line[SetW-1:0] == SetW'(set)) busy = 1;
+    for (int e = 0; e < NumFb; e++) if (fb_valid[e] && fb_line[e][SetW-1:0] == SetW'(set)) busy = 1;
+    foreach (exp_rsp[id]) if (exp_rsp[id].line[SetW-1:0] == SetW'(set)) busy = 1;
+    foreach (wb_waiting[i]) if (wb_waiting[i].line[SetW-1:0] == SetW'(set)) busy = 1;
+    if (busy) begin
+      step(1 + $urandom % 4);
+      continue;
+    end
+    if (line_state(
+            line
+        ) == MoesiI && !(ref_loc.exists(
+            line
+        ) && ref_loc[line] == LocVict) && $urandom % 8 != 0 && free_fb() >= 0) begin
+      fill(line, grants[$urandom%3]);
+    end else begin
+      gl_snp_op_e op = $urandom % 2 ? SnpShared : SnpUnique;
+      if (line_state(line) inside {MoesiS, MoesiI} && $urandom % 4 == 0) op = SnpInvalid;
+      snoop(line, op);
+    end
+    step($urandom % 6);
+  end
+  settle(20000);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "snoop_table": test_snoop_table();
+    "evict": test_evict();
+    "victim_snoop": test_victim_snoop();
+    "fill_buffer_snoop": test_fill_buffer_snoop();
+    "same_set": test_same_set();
+    "upgrade": test_upgrade();
+    "upgrade_convert": test_upgrade_convert();
+    "upgrade_not_victim": test_upgrade_not_victim();
+    "owed_data": test_owed_data();
+    "lock_wait": test_lock_wait();
+    "second_pass_snoop": test_second_pass_snoop();
+    "notice_overflow": test_notice_overflow();
+    "random": test_random();
+    default: fail($sformatf("no test %s", name));
+  endcase
+endtask
