@@ -165,10 +165,23 @@ State pipe and tag array
 
 State pipe and load pipes
 
-* ``notice_mark_i``: a pulse when the state pipe has removed lines.
-  ``notice_clear_o`` (per pipe) is high once every response holding data read
-  before the latest mark has transferred. Eviction notices queued before a mark
-  leave only after every pipe shows clear.
+* ``notice_mark_o`` of ``gl_coh`` pulses when the state pipe has removed lines.
+  It goes to ``gl_mshr`` and not straight to the pipes, because fill answers
+  with data from a removed line may still wait in the fill buffer or in an
+  answer register.
+* A mark covers every live load target, waiting in the fill buffer or held in
+  an answer register, whose line had both beats in before the mark's cycle.
+  Targets of a line that is still open are left out, because that line is in no
+  way and the state pipe sees it in the fill buffer only from the cycle after
+  its last beat.
+* ``gl_mshr`` passes each mark to the pipes' ``notice_mark_i`` in its own
+  cycle. It gives them a second mark in the cycle after the last covered answer
+  has been handed to its pipe or killed, and ``notice_hold_o`` is high until
+  then. A mark that arrives while answers are covered adds to the same cover.
+* ``notice_clear_o`` (per pipe) is high once every response holding data read
+  before the latest mark the pipe has seen has transferred. ``gl_coh`` sees each
+  pipe's clear gated low by ``notice_hold_o``. Eviction notices queued before a
+  mark leave only after a later cycle in which every pipe shows clear.
 
 REQ order in the fabric port
 ----------------------------

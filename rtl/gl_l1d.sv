@@ -235,6 +235,9 @@ module gl_l1d
   // STATE PIPE WIRES
   logic                notice_mark;
   logic [NumPipes-1:0] notice_clear;
+  logic                fill_notice_mark;
+  logic                fill_notice_hold;
+  logic [NumPipes-1:0] pipe_notice_clear;
   logic                snp_wait;
   logic                coh_err_proto;
 
@@ -332,8 +335,8 @@ module gl_l1d
       .fill_valid_i     (fill_valid[p]),
       .fill_rsp_i       (fill_rsp[p]),
       .fill_stop_o      (fill_stop[p]),
-      .notice_mark_i    (notice_mark),
-      .notice_clear_o   (notice_clear[p])
+      .notice_mark_i    (fill_notice_mark),
+      .notice_clear_o   (pipe_notice_clear[p])
     );
   end
 
@@ -437,6 +440,9 @@ module gl_l1d
     .fill_valid_o       (fill_valid),
     .fill_rsp_o         (fill_rsp),
     .fill_stop_i        (fill_stop),
+    .notice_mark_i      (notice_mark),
+    .notice_mark_o      (fill_notice_mark),
+    .notice_hold_o      (fill_notice_hold),
     .req_valid_o        (mshr_req_valid),
     .req_flit_o         (mshr_req),
     .req_stop_i         (mshr_req_stop),
@@ -477,6 +483,11 @@ module gl_l1d
     .err_proto_o        (mshr_err_proto),
     .err_clear_i        (1'b0)
   );
+
+  // EVICTION NOTICE ORDER
+  // The pipes do not count fill answers still in the miss file, so their clear is held low
+  // until the miss file has handed over every answer that a mark covers.
+  assign notice_clear = pipe_notice_clear & {NumPipes{~fill_notice_hold}};
 
   // STATE PIPE
   gl_coh #(

@@ -35,6 +35,11 @@ module gl_mshr
   output gl_fill_rsp_t [NumPipes-1:0] fill_rsp_o,
   input  logic         [NumPipes-1:0] fill_stop_i,
 
+  // NOTICE ORDER
+  input  logic notice_mark_i,
+  output logic notice_mark_o,
+  output logic notice_hold_o,
+
   // REQ OUT
   output logic         req_valid_o,
   output gl_req_flit_t req_flit_o,
@@ -703,6 +708,9 @@ module gl_mshr
     .fill_valid_o     (fill_valid_o),
     .fill_rsp_o       (fill_rsp_o),
     .fill_stop_i      (fill_stop_i),
+    .notice_mark_i    (notice_mark_i),
+    .notice_mark_o    (notice_mark_o),
+    .notice_hold_o    (notice_hold_o),
     .st_wake_o        (fill_wake),
     .st_wake_err_o    (fill_wake_err),
     .amo_wake_o       (fill_amo_wake),

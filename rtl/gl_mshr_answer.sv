@@ -17,6 +17,12 @@ module gl_mshr_answer
   input  logic    [ NumFb-1:0][NumBeats-1:0] fb_err_i,
   output logic    [NumAns-1:0]               taken_o,
 
+  // NOTICE ORDER
+  input  logic [NumAns-1:0] cover_i,   // ready targets covered by an earlier mark
+  input  logic [ NumFb-1:0] closed_i,  // entries past their last beat, or free
+  input  logic              mark_i,    // a mark arrives this cycle
+  output logic              covered_o, // the answer held here is waited for
+
   // LOAD KILL
   input logic        ld_kill_valid_i,
   input gl_ld_kill_t ld_kill_i,
@@ -29,8 +35,13 @@ module gl_mshr_answer
 
   logic                      valid_q;
   logic                      valid_d;
+  logic                      covered_q;
+  logic                      covered_d;
   gl_fill_rsp_t              rsp_q;
   gl_fill_rsp_t              rsp_d;
+  logic         [ NumFb-1:0] entry_q;  // fill buffer entry of the held answer
+  logic                      closed_q;  // its line has had both beats
+  logic                      closed_d;
   logic         [NumAns-1:0] above_q;  // candidates after the last winner
   logic         [NumAns-1:0] above_d;
   logic         [NumAns-1:0] pick;
@@ -84,12 +95,26 @@ module gl_mshr_answer
     end
   end
 
+  // NOTICE ORDER
+  // A mark covers the answer held here at the end of its cycle once its line has had both
+  // beats. The flag is sticky because the entry may drain and be reused while the answer
+  // waits here. A covered target keeps its cover when it is picked.
+  logic held_closed;
+  logic picked_closed;
+
+  assign held_closed   = closed_q || (entry_q & closed_i) != '0;
+  assign picked_closed = (picked_entry & closed_i) != '0;
+
   always_comb begin
-    valid_d = valid_q;
-    rsp_d   = rsp_q;
-    taken_o = '0;
+    valid_d   = valid_q;
+    closed_d  = held_closed;
+    covered_d = covered_q || (mark_i && held_closed);
+    rsp_d     = rsp_q;
+    taken_o   = '0;
     if (load) begin
       valid_d      = ready_i != '0;
+      closed_d     = picked_closed;
+      covered_d    = ready_i != '0 && ((mark_i && picked_closed) || (pick & cover_i) != '0);
       rsp_d.id     = picked.id;
       rsp_d.word   = picked_line[{picked.offset[OffW-1:3], 6'd0}+:WordW];
       rsp_d.offset = picked.offset[2:0];
@@ -102,10 +127,14 @@ module gl_mshr_answer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
-      above_q <= '0;
+      valid_q   <= 1'b0;
+      covered_q <= 1'b0;
+      closed_q  <= 1'b0;
+      above_q   <= '0;
     end else begin
-      valid_q <= valid_d;
+      valid_q   <= valid_d;
+      covered_q <= covered_d;
+      closed_q  <= closed_d;
       if (load) above_q <= above_d;
     end
   end
@@ -113,10 +142,12 @@ module gl_mshr_answer
   // answer payload, qualified by valid_q
   always_ff @(posedge clk_i) begin
     rsp_q <= rsp_d;
+    if (load) entry_q <= picked_entry;
   end
 
   assign fill_valid_o = valid_q;
   assign fill_rsp_o   = rsp_q;
+  assign covered_o    = covered_q;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -129,6 +160,8 @@ module gl_mshr_answer
   // a kill may withdraw a stopped answer
   a_answer_stable :
   assert property (fill_valid_o && fill_stop_i && !killed |=> fill_valid_o && $stable(fill_rsp_o));
+  a_covered_valid :
+  assert property (covered_q |-> valid_q);
 `endif
 
 endmodule

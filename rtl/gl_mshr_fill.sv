@@ -75,6 +75,11 @@ module gl_mshr_fill
   output gl_fill_rsp_t [NumPipes-1:0] fill_rsp_o,
   input  logic         [NumPipes-1:0] fill_stop_i,
 
+  // NOTICE ORDER
+  input  logic notice_mark_i,  // from the state pipe
+  output logic notice_mark_o,  // to the load pipes
+  output logic notice_hold_o,  // covered answers are still here
+
   // WAKES, REGISTERED BY THE PARENT
   output logic [NumSt-1:0] st_wake_o,
   output logic [NumSt-1:0] st_wake_err_o,
@@ -125,6 +130,12 @@ module gl_mshr_fill
   logic      [NumFb-1:0][    CntW-1:0] count_d;
   logic      [NumFb-1:0][  NumTgt-1:0] done_q;  // answered
   logic      [NumFb-1:0][  NumTgt-1:0] done_d;
+  logic      [NumFb-1:0][  NumTgt-1:0] cover_q;  // covered by a mark, not yet answered
+  logic      [NumFb-1:0][  NumTgt-1:0] cover_d;
+  logic      [NumFb-1:0]               closed;  // past the last beat, or free
+  logic      [NumFb-1:0]               leave;  // line visible to the state pipe or installed
+  logic                                covering;
+  logic                                covering_q;
 
   // ENTRY STATUS
   always_comb begin
@@ -154,6 +165,7 @@ module gl_mshr_fill
   gl_tgt_t [  NumAns-1:0]             ans_tgt;
   logic    [  NumAns-1:0]             ans_taken;
   logic    [   NumFb-1:0]             answers_left;
+  logic    [NumPipes-1:0]             ans_covered;
 
   // The kill of this cycle is filtered here and marks the target dead for the next.
   always_comb begin
@@ -191,6 +203,10 @@ module gl_mshr_fill
       .fb_data_i      (data_q),
       .fb_err_i       (err_q),
       .taken_o        (ans_taken_pipe[p]),
+      .cover_i        (cover_q),
+      .closed_i       (closed),
+      .mark_i         (notice_mark_i),
+      .covered_o      (ans_covered[p]),
       .ld_kill_valid_i(ld_kill_valid_i),
       .ld_kill_i      (ld_kill_i),
       .fill_valid_o   (fill_valid_o[p]),
@@ -266,6 +282,31 @@ module gl_mshr_fill
 
   assign line_failed_o = beat_valid_i && beat_last_i && (|err_d[beat_entry_i]);
 
+  // NOTICE ORDER
+  // A mark from the state pipe covers every live load target whose line had both beats in
+  // before the mark's cycle. The pipes get the mark at once and a second one in the cycle
+  // after the last covered answer has been handed over, so they count those answers as
+  // read before the mark. Until then the notices are held back. Marks that arrive
+  // meanwhile merge into the same cover.
+  // An open line is left out, because it is in no way and the state pipe sees it in the
+  // fill buffer only from the cycle after its last beat, so it cannot leave in this cycle.
+  always_comb begin
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      closed[f] = st_q[f] != FbOpen;
+      leave[f]  = st_q[f] != FbOpen && st_q[f] != FbFree;
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        logic has_data;
+        has_data = st_d[f] != FbFree && t < 32'(count_d[f]) && tgt_d[f][t].kind == TgtLoad &&
+            !dead_d[f][t] && !done_d[f][t] && beat_d[f][tgt_d[f][t].offset[OffW-1]];
+        cover_d[f][t] = (cover_q[f][t] || (notice_mark_i && leave[f])) && has_data;
+      end
+    end
+  end
+
+  assign covering      = cover_q != '0 || ans_covered != '0;
+  assign notice_mark_o = notice_mark_i || (covering_q && !covering);
+  assign notice_hold_o = covering;
+
   // WAKES
   // A failed line wakes its stores and atomic with the error in the cycle after its last
   // beat, from the registered list, so that targets merged with that beat are included.
@@ -304,6 +345,8 @@ module gl_mshr_fill
       txn_q          <= '0;
       ack_q          <= '0;
       done_q         <= '0;
+      cover_q        <= '0;
+      covering_q     <= 1'b0;
     end else begin
       st_q           <= st_d;
       failed_q       <= line_failed_o;
@@ -313,6 +356,8 @@ module gl_mshr_fill
       txn_q          <= txn_d;
       ack_q          <= ack_d;
       done_q         <= done_d;
+      cover_q        <= cover_d;
+      covering_q     <= covering;
     end
   end
 
@@ -363,6 +408,9 @@ module gl_mshr_fill
   // the failed entry still holds its list when the wake reads it
   a_failed_held :
   assert property (failed_q |-> st_q[failed_entry_q] == FbDrain && ack_q[failed_entry_q]);
+  // only a mark adds covered targets
+  a_cover_from_mark :
+  assert property (!notice_mark_i |=> (cover_q & ~$past(cover_q)) == '0);
 `endif
 
 endmodule

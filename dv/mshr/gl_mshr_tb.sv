@@ -47,6 +47,9 @@ module gl_mshr_tb;
   logic             [NumPipes-1:0]               fill_valid;
   gl_fill_rsp_t     [NumPipes-1:0]               fill_rsp;
   logic             [NumPipes-1:0]               fill_stop;
+  logic                                          notice_mark;
+  logic                                          notice_pass;
+  logic                                          notice_hold;
   logic                                          req_valid;
   gl_req_flit_t                                  req_flit;
   logic                                          req_stop;
@@ -105,6 +108,9 @@ module gl_mshr_tb;
     .fill_valid_o       (fill_valid),
     .fill_rsp_o         (fill_rsp),
     .fill_stop_i        (fill_stop),
+    .notice_mark_i      (notice_mark),
+    .notice_mark_o      (notice_pass),
+    .notice_hold_o      (notice_hold),
     .req_valid_o        (req_valid),
     .req_flit_o         (req_flit),
     .req_stop_i         (req_stop),
@@ -158,6 +164,7 @@ module gl_mshr_tb;
   bit    stream_mode;
   bit    inject_mode;
   bit    reset_mode;
+  bit    notice_mode;
   bit    issuing;
 
   // probabilities in percent
@@ -169,6 +176,7 @@ module gl_mshr_tb;
   int    p_inst_stop;
   int    p_ack_stop;
   int    p_hot;
+  int    p_mark;
   int    lat_min;
   int    lat_max;
 
@@ -236,44 +244,55 @@ module gl_mshr_tb;
     int            due;
     miss_c         miss;
   } done_t;
-  done_t                 dones             [       $];
+  done_t dones[$];
 
-  int                    st_busy           [   NumSt];  // 0 idle, 1 waiting for its wake
-  miss_c                 st_miss           [   NumSt];
-  int                    amo_busy;
-  miss_c                 amo_miss;
+  int st_busy[NumSt];  // 0 idle, 1 waiting for its wake
+  miss_c st_miss[NumSt];
+  int amo_busy;
+  miss_c amo_miss;
 
   // expectations carried to the next cycle
-  bit                    req_expect;
-  bit                    req_expect_exact;
-  logic      [LineW-1:0] req_expect_line;
-  bit                    proto_expect;
-  int                    snoop_check_index;
-  gl_moesi_e             snoop_check_state;
-  logic      [LineW-1:0] snoop_check_line;
-  bit                    err_fill_seen;
-  logic      [LineW-1:0] err_fill_first;
-  int                    err_fill_cycle;
+  bit req_expect;
+  bit req_expect_exact;
+  logic [LineW-1:0] req_expect_line;
+  bit proto_expect;
+  int snoop_check_index;
+  gl_moesi_e snoop_check_state;
+  logic [LineW-1:0] snoop_check_line;
+  bit err_fill_seen;
+  logic [LineW-1:0] err_fill_first;
+  int err_fill_cycle;
 
   // statistics
-  int                    n_alloc;
-  int                    n_merge;
-  int                    n_queue;
-  int                    n_retry;
-  int                    n_answers;
-  int                    n_fills;
-  int                    n_error_fills;
-  int                    n_upgrades;
-  int                    n_kills;
-  int                    n_wakes;
-  int                    n_injected;
-  int                    n_resets;
-  int                    window_fills;
+  int n_alloc;
+  int n_merge;
+  int n_queue;
+  int n_retry;
+  int n_answers;
+  int n_fills;
+  int n_error_fills;
+  int n_upgrades;
+  int n_kills;
+  int n_wakes;
+  int n_injected;
+  int n_resets;
+  int window_fills;
+
+  // notice marks: a mark arriving while covered loads remain merges into their cover
+  load_c mark_loads[$];  // covered, maybe answered since
+  int mark_left_before;  // covered loads unanswered in the last cycle
+  int n_marks;
+  int n_marks_passed;  // second marks, after covered answers
+  int n_mark_on_answer;  // a mark in a cycle with an answer transfer
+  int n_mark_on_beat;  // a mark in a cycle with a beat arrival
+  int n_mark_merged;  // a mark while covered loads remain
+  int n_covered_killed;
+  int n_held_answer_killed;  // the covered answer waiting on its pipe
 
   // issued this cycle, for the result check
-  load_c                 issued_load       [NumPipes];
-  int                    issued_store;
-  bit                    issued_amo;
+  load_c issued_load[NumPipes];
+  int issued_store;
+  bit issued_amo;
 
   // DRIVE
   function automatic logic [LineW-1:0] random_line();
@@ -317,6 +336,7 @@ module gl_mshr_tb;
     kill_valid        = 1'b0;
     kill              = '0;
     fill_stop         = '0;
+    notice_mark       = 1'b0;
     req_stop          = 1'b0;
     dat_valid         = 1'b0;
     dat_flit          = '0;
@@ -514,6 +534,8 @@ module gl_mshr_tb;
     ack_stop  = stream_mode ? 1'b0 : chance(p_ack_stop);
     for (int p = 0; p < NumPipes; p++) fill_stop[p] = stream_mode ? 1'b0 : chance(p_fill_stop);
 
+    if (notice_mode && issuing) notice_mark = chance(p_mark);
+
     foreach (dones[k]) begin
       if (!inst_done && dones[k].due <= cyc) begin
         inst_done       = 1'b1;
@@ -615,6 +637,7 @@ module gl_mshr_tb;
         m.beats      = '0;
         m.error      = '0;
         m.wake_cycle = -1;
+        m.full_cycle = -1;
         m.amo        = 1'b0;
         m.inst_sent  = 1'b0;
         m.first_half = is_load ? miss_req[r].tgt.offset[OffW-1] : perm_req.tgt.offset[OffW-1];
@@ -667,6 +690,15 @@ module gl_mshr_tb;
     foreach (loads[k]) begin
       if (loads[k].id == kill.id || (kill.younger && id_younger(loads[k].id, kill.id))) begin
         if (loads[k].state == LdWait || loads[k].state == LdAccepted) begin
+          if (loads[k].state == LdAccepted) begin
+            foreach (mark_loads[j]) begin
+              if (mark_loads[j] == loads[k]) begin
+                n_covered_killed++;
+                if (fill_valid[loads[k].pipe] && fill_rsp[loads[k].pipe].id == loads[k].id)
+                  n_held_answer_killed++;
+              end
+            end
+          end
           loads[k].state      = LdKilled;
           loads[k].kill_cycle = cyc;
           n_kills++;
@@ -840,6 +872,7 @@ module gl_mshr_tb;
     m.grant    = dat_cur.grant;
     m.upgrade  = 1'b0;
     if (m.beats == 2'b11) begin
+      m.full_cycle = cyc;
       half_lines--;
       by_txn[m.txn] = null;
       mshr_used--;
@@ -1091,6 +1124,52 @@ module gl_mshr_tb;
     if (held != 0) fail($sformatf("fill buffer view and reference differ by %0d entries", held));
   endtask
 
+  // NOTICE ORDER
+  // A mark from the state pipe covers every accepted load whose line's last beat arrived
+  // before the mark's cycle. The pipes must see every mark in its own cycle, and a second mark
+  // exactly in the first cycle after the last covered load has been answered on its pipe
+  // or killed. Hold must be high from the cycle after the mark until that second mark.
+  task automatic check_notice();
+    int left;
+    bit expect_pass;
+    left = 0;
+    foreach (mark_loads[k]) if (mark_loads[k].state == LdAccepted) left++;
+    expect_pass = notice_mark || (mark_left_before != 0 && left == 0);
+    if (notice_hold != (left != 0))
+      fail($sformatf("notice hold %0b with %0d covered loads unanswered", notice_hold, left));
+    if (notice_pass != expect_pass) begin
+      if (notice_pass && mark_left_before == 0) fail("mark passed to the pipes out of turn");
+      else if (notice_pass) begin
+        foreach (mark_loads[k]) begin
+          if (mark_loads[k].state == LdAccepted)
+            fail($sformatf("mark passed before id %0d was answered", mark_loads[k].id));
+        end
+      end else if (notice_mark) fail("mark of the state pipe not passed in its cycle");
+      else fail("no mark after the last covered load was answered");
+    end
+    if (mark_left_before != 0 && left == 0) n_marks_passed++;
+    if (left == 0) mark_loads.delete();
+    mark_left_before = left;
+  endtask
+
+  task automatic record_mark(bit answered, bit beat_in);
+    if (!notice_mark) return;
+    n_marks++;
+    if (answered) n_mark_on_answer++;
+    if (beat_in) n_mark_on_beat++;
+    foreach (mark_loads[k]) begin
+      if (mark_loads[k].state == LdAccepted) begin
+        n_mark_merged++;
+        break;
+      end
+    end
+    foreach (loads[k]) begin
+      if (loads[k].state == LdAccepted && loads[k].miss.full_cycle >= 0 &&
+          loads[k].miss.full_cycle < cyc)
+        mark_loads.push_back(loads[k]);
+    end
+  endtask
+
   task automatic move_queue_head(int free_start, int queue_start);
     if (queue_start > 0 && (free_start > 0 || frees > 0)) begin
       miss_c m;
@@ -1130,6 +1209,8 @@ module gl_mshr_tb;
     dat_busy    = 1'b0;
     req_expect  = 1'b0;
     proto_expect = 1'b0;
+    mark_left_before = 0;
+    mark_loads.delete();
     snoop_check_index = -1;
     err_fill_seen = 1'b0;
     for (int i = 0; i < NumMshr; i++) begin
@@ -1162,6 +1243,7 @@ module gl_mshr_tb;
     check_status();
     check_views();
     check_wakes();
+    check_notice();
     check_requests();
     apply_kill();
     check_answers();
@@ -1172,6 +1254,7 @@ module gl_mshr_tb;
     apply_done();
     check_ack();
     apply_convert();
+    record_mark((fill_valid & ~fill_stop) != '0, dat_valid && !dat_stop);
     move_queue_head(free_start, queue_start);
     prune_loads();
     if (mshr_used > NumMshr || pend_fifo.size() > NumPend)
@@ -1197,6 +1280,7 @@ module gl_mshr_tb;
       if (upg_ack_owed[i] != null) fail($sformatf("upgrade txn %0d owes its CompAck", i));
     end
     if (mshr_used != 0) fail("reference still holds MSHRs");
+    if (mark_left_before != 0) fail("covered loads were never answered");
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1210,7 +1294,7 @@ module gl_mshr_tb;
       @(negedge clk);
       #1;
       if (req_valid || ack_valid || inst_valid || (|fill_valid) || busy || (|fb_valid) ||
-          (|mshr_valid))
+          (|mshr_valid) || notice_pass || notice_hold)
         fail("outputs active in reset");
       cyc++;
     end
@@ -1225,6 +1309,7 @@ module gl_mshr_tb;
     stream_mode = test == "stream";
     inject_mode = test == "proto";
     reset_mode  = test == "reset";
+    notice_mode = test == "notice";
     p_issue     = 60;
     p_perm      = 12;
     p_kill      = 3;
@@ -1235,6 +1320,15 @@ module gl_mshr_tb;
     p_hot       = 50;
     lat_min     = 3;
     lat_max     = 50;
+    p_mark      = 0;
+    // marks while answers wait on stopped pipes, with kills of waiting answers
+    if (notice_mode) begin
+      p_mark      = 8;
+      p_fill_stop = 60;
+      p_kill      = 8;
+      lat_min     = 3;
+      lat_max     = 12;
+    end
     // long fills and few repeats keep every MSHR and the queue full
     if (test == "pressure") begin
       p_issue = 90;
@@ -1327,6 +1421,15 @@ module gl_mshr_tb;
     end
     if (test != "stream") begin
       if (n_answers == 0 || n_fills == 0) fail("run made no fills");
+    end
+    if (notice_mode) begin
+      $display(
+          "notice marks %0d, second marks after covered answers %0d, merged %0d, with an answer transfer %0d, with a beat %0d, covered loads killed %0d (%0d on the pipe)",
+          n_marks, n_marks_passed, n_mark_merged, n_mark_on_answer, n_mark_on_beat,
+          n_covered_killed, n_held_answer_killed);
+      if (n_marks_passed == 0 || n_mark_merged == 0 || n_mark_on_answer == 0 ||
+          n_mark_on_beat == 0 || n_covered_killed == 0 || n_held_answer_killed == 0)
+        fail("notice run missed one of its cases");
     end
     if (fails != 0)
       $fatal(1, "TEST FAILED: %s %s seed %0d, %0d failures", test, CfgName, seed, fails);

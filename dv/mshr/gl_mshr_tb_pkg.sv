@@ -48,6 +48,7 @@ package gl_mshr_tb_pkg;
     logic       [      1:0] error;
     gl_moesi_e              grant;
     int                     wake_cycle;  // install done or failed fill, -1 before
+    int                     full_cycle;  // last beat in, -1 before
     load_c                  loads                                                 [$];
     int                     stores                                                [$];
     logic                   amo;
