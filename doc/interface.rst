@@ -27,7 +27,7 @@ Load pipes (``NumPipes``)  2              1
 MSHRs, targets each        16, 8          8, 8
 Pending-miss queue         4              2
 Store buffer entries       16             8
-Fill buffer lines          4              2
+Fill buffer lines          6              2
 Victim buffer lines        4              2
 Snoop data buffer lines    2              2
 Eviction notice queue      8              8

@@ -265,6 +265,7 @@ module gl_coh
   logic [  NumSrc-1:0] src_gnt;
   logic                t0_take;
   op_t                 t0_op;
+  logic                pass2_waited_q;  // a second pass was refused last cycle
 
   assign t2_row_write = t2_valid_q & t2_q.kind == OpFill & ~t2_dec_q.drop;
   assign bounce = t1_valid_q & t2_valid_q & t1_q.line[SetW-1:0] == t2_q.line[SetW-1:0];
@@ -331,7 +332,7 @@ module gl_coh
   // same snoop data buffer line.
   assign snoop_ok = t0_open & ~replay_valid_q & ~(|wake_req) & rsp_room & owed_room;
   assign inst_ok = t0_open & ~replay_valid_q & ~(|wake_req) & ~(snp_valid_i & snoop_ok)
-                   & ~(|pass2_req) & fill_room;
+                   & ~(|pass2_req & pass2_waited_q) & fill_room;
   assign owed_ok = owed_req & (|sdb_free) & ~(t1_valid_q & t1_q.kind == OpSnoop);
   assign snp_stop_o = ~snoop_ok;
   assign inst_stop_o = ~inst_ok;
@@ -341,11 +342,12 @@ module gl_coh
     src_req[SrcReplay] = replay_valid_q;
     src_req[SrcWake]   = |wake_req;
     src_req[SrcSnoop]  = snp_valid_i & snoop_ok;
-    src_req[SrcPass2]  = |pass2_req;
+    src_req[SrcPass2]  = |pass2_req & (pass2_waited_q | ~(inst_valid_i & inst_ok));
     src_req[SrcInst]   = inst_valid_i & inst_ok;
     src_req[SrcRetry]  = |retry_req & fill_room;
     src_req[SrcOwed]   = owed_ok;
     if (!t0_open) src_req = '0;
+    if (t2_row_write && !bounce) src_req[SrcPass2] = |pass2_req;
   end
 
   gl_prio_arb #(
@@ -356,6 +358,18 @@ module gl_coh
   );
 
   assign t0_take = |src_gnt;
+
+  // SECOND PASS WAIT
+  // A new install goes ahead of a second pass for one cycle, so the second
+  // pass tends to take the row-write cycle that follows, where nothing else
+  // can go. Without this the install rate is one every three cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass2_waited_q <= 1'b0;
+    end else begin
+      pass2_waited_q <= |pass2_req & ~src_gnt[SrcPass2];
+    end
+  end
 
   always_comb begin
     t0_op = '0;
@@ -406,7 +420,8 @@ module gl_coh
   end
 
   // shadow tag read in T0
-  assign sh_rd_o = t0_take;
+  // A second pass reads no tag row, so it can go in a row-write cycle.
+  assign sh_rd_o = t0_take & ~src_gnt[SrcPass2];
   assign sh_rd_set_o = t0_op.line[SetW-1:0];
 
   // ------------------------------------------------------------------------
@@ -940,8 +955,13 @@ module gl_coh
   a_slot_free :
   assert property (disable iff (!rst_ni) t1_parks |-> slot_first != '0);
 
+  // A second pass may have been admitted without a row read.
+  logic t1_row_read;
+
+  assign t1_row_read = t1_valid_q & t1_q.kind != OpFillDone;
+
   a_one_way_per_line :
-  assert property (disable iff (!rst_ni) t1_valid_q |-> $onehot0(hit_vec));
+  assert property (disable iff (!rst_ni) t1_row_read |-> $onehot0(hit_vec));
 
   a_way_or_fill_buffer :
   assert property (disable iff (!rst_ni) t1_valid_q & t1_q.kind == OpSnoop |-> !(hit && fb_hit));

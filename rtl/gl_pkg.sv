@@ -60,7 +60,7 @@ package gl_pkg;
     NumTargets:    8,
     NumPendMiss:   4,
     NumStBuf:      16,
-    NumFillBuf:    4,
+    NumFillBuf:    6,
     NumVictBuf:    4,
     NumSnpDataBuf: 2,
     NumNotice:     8,
