@@ -9,9 +9,10 @@ the case, and "not yet covered" means that none does yet. A model run covers a
 finding when the model checks its rule. Where a switch is named, the model
 with that rule switched off finds the failing case (see the chapters "Fabric
 protocol", section "Model findings", and "State pipe", section
-"Counterexamples"). A directed test named here is planned for the top-level
-testbench and does not exist yet, while a unit test named here belongs to the
-state pipe's own testbench.
+"Counterexamples"). Tests named ``top_*`` run in the top-level testbench
+in both builds, names starting with ``coh_``, ``mshr_`` or ``fab_`` are unit
+tests, and a bare name is a directed test that is planned but not yet written
+because the store buffer, the atomic unit or the flush walker is not built.
 
 .. list-table::
    :header-rows: 1
@@ -32,8 +33,8 @@ state pipe's own testbench.
      - T1 locks the line when it grants a store, until the bank write has
        landed. Snoops, victim choice, CBOs and the flush walker skip a locked
        line.
-     - State pipe model run, switch ``LockLine``. Unit test
-       ``coh_lock_wait``.
+     - State pipe model run, switch ``LockLine``. Unit test ``coh_lock_wait``.
+       The top-level store drain test is not yet written.
    * - R2
      - Between a line's last beat and its install, a load to the line misses
        the tags, finds no MSHR and sends a second ReadShared, so two ways end
@@ -41,14 +42,15 @@ state pipe's own testbench.
      - high
      - The S2 compare and MSHR allocation include the fill buffer. A match
        gets RETRY until the install has written the state.
-     - not yet covered
+     - ``top_*_fill_window_load``, ``top_*_snoop_hits_fill_buffer``, and the
+       home model's one-read-per-line check in every top-level test.
    * - R3
      - With a committed store to the word in the store buffer, a load
        mispredicts its way and S3 returns the correct way's data without the
        store's bytes.
      - high
      - S2 registers the forwarded bytes and mask, and S3 merges them.
-     - not yet covered
+     - not yet covered (store buffer not built)
    * - R4
      - An LR opens its hold window, a SnpUnique to the line waits at T0 with
        top priority, and the SC queues behind it. The window runs out and the
@@ -57,7 +59,8 @@ state pipe's own testbench.
      - A snoop that meets a locked or held line moves to a snoop wait slot,
        and T0 keeps admitting other operations, so the SC can close the
        window.
-     - not yet covered
+     - State pipe model run, switch ``HoldLine``. The top-level LR and SC test
+       is not yet written.
    * - R5
      - Comp for an Upgrade arrives and CompAck leaves at once while the
        write of M still waits at T0. A snoop for another requester is then
@@ -76,7 +79,9 @@ state pipe's own testbench.
        transactions, removes it as holder, discards its flits and clears its
        credits before it drops the acknowledge. Traffic restarts after a new
        handshake.
-     - not yet covered
+     - ``top_*_reset_busy``, ``top_*_reset_busy_short``, ``top_*_link_reset``.
+       No victim waits at reset yet, because the cache holds no dirty line
+       without stores.
    * - R7
      - A request stalled in S1 is killed while its PA beat waits in the PA
        buffer or has not arrived. The next request pairs with the stale PA and
@@ -85,7 +90,7 @@ state pipe's own testbench.
      - The kill acts on both inputs of the join. A request killed before its
        PA arrived leaves an anti-token that absorbs exactly one PA beat or
        cancel.
-     - not yet covered
+     - ``top_*_kill_sweep``, ``top_*_kill_sweep_cancel``, ``top_*_kill``.
    * - R8
      - With DAT out held, two dirty snoops fill both snoop data buffer lines.
        The next snoop cannot enter T0 because it may need data, and every
@@ -96,7 +101,8 @@ state pipe's own testbench.
        in its way, marked as owing, until a buffer line frees. A full notice
        queue collapses into one all-lines notice. No lock or window opens
        while a snoop waits.
-     - not yet covered
+     - ``top_*_snoop_bound`` (without dirty snoops, which need stores), unit
+       tests ``coh_owed_data`` and ``coh_notice_overflow``.
    * - R9
      - A CBO clean sends WriteClean and leaves the line in the array. The line
        is evicted before WbGo, so the data is gone at WbGo, the home keeps the
@@ -114,7 +120,7 @@ state pipe's own testbench.
      - medium
      - The walk starts only when the store buffer, the pipes, the MSHRs and
        the fill buffer are empty.
-     - not yet covered
+     - not yet covered (flush-all not built)
    * - R11
      - At the streaming rate DAT in carries 0.744 beats a cycle, but two
        receive entries on a four-to-five-cycle credit loop give only 0.4 to
@@ -123,7 +129,7 @@ state pipe's own testbench.
      - DAT in has at least four receive entries (six are built), and the home
        advertises enough REQ credits for 0.8 flits a cycle. The README counts
        each credit loop stage by stage.
-     - not yet covered
+     - ``top_*_stream``, ``fab_dat_tput``.
    * - R12
      - Two installs to one set enter T0 in consecutive cycles. The second
        reads the row before the first writes it, then writes back its stale
@@ -133,7 +139,8 @@ state pipe's own testbench.
        operation in T1 on the set of the one in T2 returns to T0 and reads
        again.
      - State pipe model run, switches ``RowStall`` and ``SameSetReturn``.
-       Unit test ``coh_same_set``.
+       Unit test ``coh_same_set``. ``top_*_same_set_stream`` and
+       ``top_*_same_set_snoop_flood``.
    * - R13
      - The MSHR loop was counted as 43 cycles, but a tag write that steals the
        S1 read or a registered hand-off to REQ adds one or two, giving 0.356
@@ -142,7 +149,7 @@ state pipe's own testbench.
      - A pending-miss queue beside the MSHRs takes a freed entry at once and
        sends its read the next cycle, without the load pipes. Reads go before
        Evicts on REQ.
-     - not yet covered
+     - ``top_*_stream``, ``mshr_stream_large``, ``mshr_stream_small``.
    * - R14
      - Under full-width traffic a bank-conflict loser and the load behind it
        answer a cycle late, so a latency taken from that run shows predicted
@@ -151,7 +158,7 @@ state pipe's own testbench.
      - S2 replay reads have fixed bank priority. The 3 and 4 cycle figures are
        measured on loads with no conflict, and the README gives the
        distribution under full traffic.
-     - not yet covered
+     - ``top_*_hits``.
    * - R15
      - A read of a line overtakes the queued Evict of that same line on REQ.
        The home grants the read, then takes the late Evict as this cache
@@ -159,8 +166,8 @@ state pipe's own testbench.
      - high
      - REQ holds a read whose line matches a queued Evict until that Evict
        has been sent.
-     - Protocol model run, switch ``EvictFirst``. Directed test
-       ``evict_then_read_same_line``.
+     - Protocol model run, switch ``EvictFirst``.
+       ``top_*_evict_then_read_same_line``, ``fab_evict_order_seed1``.
    * - R16
      - A line waiting for its Upgrade's Comp is chosen as a victim and
        replaced by an install. Comp then grants M to a cache that holds no
@@ -169,7 +176,8 @@ state pipe's own testbench.
      - A line with an open Upgrade is never a victim, and neither a CBO nor
        the flush walker takes it, until Comp has been written or a snoop has
        removed the line.
-     - Protocol model run, switch ``UpgradePin``. Directed test
+     - Protocol model run, switch ``UpgradePin``. Unit test
+       ``coh_upgrade_not_victim``. Directed test
        ``upgrade_line_not_victim``.
    * - R17
      - Two misses to one line both wait in the pending-miss queue and each
@@ -177,7 +185,7 @@ state pipe's own testbench.
      - high
      - The MSHR compare includes queued misses. A later access joins the
        queued entry, or gets RETRY when its targets are full.
-     - not yet covered
+     - ``top_*_queued_same_line``.
    * - R18
      - A line left in O by a SnpShared still owes its snoop data. A load to
        it is treated as a miss and reads stale data from memory.
@@ -202,4 +210,4 @@ state pipe's own testbench.
      - high
      - After reset the link request stays low until the acknowledge has been
        sampled low.
-     - not yet covered
+     - ``top_*_link_reset``, ``top_*_reset_busy_short``, ``fab_reset_seed1``.
