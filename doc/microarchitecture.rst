@@ -89,7 +89,8 @@ Load pipe and tag array (per pipe ``p``)
   The row (``NumWays`` tags of ``TagW`` bits) is on ``tag_rd_row_o[p]`` the
   next cycle.
 * S1 micro-tags: ``utag_set_i[p]`` gives ``utag_row_o[p]`` (``NumWays`` x
-  ``UtagW``) in the same cycle. Training: ``utag_train_i[p]``, set, way, hash.
+  ``UtagW``) and ``utag_valid_o[p]`` (way not in I) in the same cycle. A way
+  in I never predicts. Training: ``utag_train_i[p]``, set, way, hash.
 * S2 state: ``state_set_i[p]`` gives ``state_row_o[p]`` (``NumWays`` x
   ``gl_moesi_e``) in the same cycle. A way hits in any state but I.
 * Hit touch: ``plru_hit_i[p]``, set, way.
@@ -189,4 +190,8 @@ REQ order in the fabric port
 The fabric port holds reads (from the MSHRs) and the state pipe's Evicts,
 WriteBacks and WriteCleans in separate queues. Reads go first, except that a
 read whose line matches a queued Evict waits until that Evict has been sent,
-and the Evicts ahead of it are sent first.
+and the Evicts ahead of it are sent first. The state pipe keeps no REQ queue
+of its own: T2 pushes straight into the fabric port's queue, and T0 reserves
+a slot against its occupancy (``coh_req_count_o``), so every queued Evict is
+in the compare. The state pipe's queue wins when it is full, when a read waits
+on one of its Evicts, or after four reads in a row have passed it.

@@ -44,8 +44,9 @@ open reach ``gl_coh`` as inputs (``lock_valid_i``, ``lock_line_i``,
 T0: admission
 -------------
 
-T0 admits nothing in a cycle when T2 writes a tag row, because the shadow
-copy has one port, or when T1 sends an operation back. Otherwise the first
+T0 admits nothing in a cycle when T1 sends an operation back. In a cycle
+when T2 writes a tag row, the shadow copy's one port is taken, so only a
+second install pass, which reads no row, can be admitted. Otherwise the first
 source in this list that can go is admitted.
 
 .. list-table::
@@ -72,6 +73,36 @@ source in this list that can go is admitted.
 A notice slot is never reserved, because a full notice queue folds into one
 ``all_lines`` notice. The bank queue has an entry for every fill buffer,
 victim buffer and snoop data buffer line, so it never fills either.
+
+Two exceptions to this order keep installs moving.
+
+* A second pass that was refused in one cycle goes ahead of a new install in
+  the next. A new install goes ahead of a waiting second pass for one cycle,
+  so the second pass tends to take the row-write cycle that follows.
+* Installs get a turn. A counter (``inst_passed_q``) counts the new snoops
+  admitted while an install could have gone, that is a second pass, or a
+  first pass or upgrade with a free victim buffer line and REQ slot. Once it
+  reaches ``InstPassLimit`` (8), SNP in is stopped while an install can go,
+  and the install is admitted ahead of it. The counter clears when an
+  install is admitted or none waits. Woken snoops and the replay register
+  still go first.
+
+The turn exists because a same-set operation costs three cycles. An
+operation admitted right behind one on the same set is sent back from T1 and
+admitted again. Snoops to one set every two cycles therefore kept SNP in
+valid in every open T0 cycle, and with snoops first no install was ever
+admitted, so the fill buffer stayed full and DAT in credits stopped.
+
+The limit trades install progress against the snoop rate one set can take.
+A turn after every snoop halved that rate to one snoop in six cycles, below
+the one in four that a same-set miss stream with missing snoops sends, so
+the home's snoop ids ran out. With 8 the set takes 8 snoops in 27 cycles
+(0.30 a cycle) while installs wait, and an install waits for at most 8 new
+snoops plus the woken snoops and replays between them. In the snoop flood
+the longest snoop answer is 20 cycles against the bound of 32. The unit test
+``coh_snoop_flood`` keeps SNP in valid in every cycle on the set of one
+waiting install per fill buffer line. Without the turn none of the six in
+the large build is done after 2000 cycles.
 
 The owed data slots (8) are our addition to the plan. A snoop answered while
 both snoop data buffer lines are busy leaves its data in its way or fill
@@ -200,7 +231,8 @@ Stalls
 
 Only these stalls exist, and there are no bypasses.
 
-* T0 issues no shadow read in a cycle when T2 writes a row.
+* T0 issues no shadow read in a cycle when T2 writes a row. Only a second
+  pass, which needs no row, is admitted in that cycle.
 * An operation in T1 on the set of the operation in T2 goes back to T0 and
   reads the row again. T0 admits nothing in that cycle, so the replay
   register is free and goes first in the next cycle.
@@ -280,6 +312,14 @@ It leaves out the following, to stay under five minutes.
   is switched off (``Stores``).
 * More than one open snoop. Snoops to other sets appear only as users of the
   snoop data buffer, which they take while a snoop of this set is queued.
+  With one open snoop the next one cannot arrive before the replay register
+  has put a bounced install through, so the model cannot show installs
+  starving behind snoops. It has the install turn with a limit of one
+  snoop, so the checks above hold with the turn, and the starvation itself
+  is covered by the ``same_set_snoop_flood`` tests of the top-level
+  testbench.
+* Second passes in a row-write cycle. The model admits nothing in that
+  cycle.
 * SnpInvalid. In the pipe it takes the same path as SnpUnique and only drops
   the data flag, and the home sends it only where another holder keeps the
   data, which this one-cache model cannot show.
@@ -366,9 +406,9 @@ model``.
      - Rules fired
      - Time
    * - as kept
-     - 3,965,366
-     - 23,307,266
-     - 120 s
+     - 4,148,824
+     - 24,514,578
+     - 159 s
 
 Rules for the neighbouring units
 --------------------------------

@@ -182,6 +182,10 @@ var
   -- cycles the open snoop has waited in its slot
   waitAge : 0..WaitBound;
 
+  -- An install goes ahead of the next new snoop. The RTL gives the turn after
+  -- eight passed snoops; one open snoop reaches only the limit of one.
+  instTurn : boolean;
+
 -- HELPERS
 function Locked(l : LineT) : boolean;
 begin
@@ -764,6 +768,10 @@ var
   storeLands : boolean;
   resvSdb : boolean;
   s : SdbT;
+  instWant : boolean;
+  instTook : boolean;
+  snoopTook : boolean;
+  tookEarlier : boolean;
 begin
   rowNow := tags;
   rowWrite := t2.valid & t2.kind = OpFill & t2.res = ResGo;
@@ -835,6 +843,12 @@ begin
 
   -- T0 admission in priority order
   took := false;
+  instTook := false;
+  snoopTook := false;
+  tookEarlier := false;
+  instWant := (exists e : FbT do fb[e].phase = FbReady & !fb[e].owe endexists)
+              | (exists l : LineT do mshr[l].kind = MsComp endexists)
+              | (FreeVb() & exists e : FbT do fb[e].phase = FbWait endexists);
   if !(RowStall & rowWrite) & !bounce then
     if replay.valid then
       next1 := replay;
@@ -857,7 +871,7 @@ begin
         endif;
       endfor;
     endif;
-    if !took & snp[sp].phase = SpQueued & rspUsed < RspDepth then
+    if !took & snp[sp].phase = SpQueued & rspUsed < RspDepth & !(instTurn & instWant) then
       ClearOp(c);
       c.valid := true;
       c.kind := OpSnoop;
@@ -867,9 +881,11 @@ begin
       rspUsed := rspUsed + 1;
       next1 := c;
       took := true;
+      snoopTook := true;
     endif;
 
     -- installs
+    tookEarlier := took;
     if !took then
       for e : FbT do
         if !took & fb[e].phase = FbReady & !fb[e].owe then
@@ -917,6 +933,8 @@ begin
         endif;
       endfor;
     endif;
+
+    instTook := took & !tookEarlier;
 
     -- owed data read-out
     if !took then
@@ -1016,6 +1034,7 @@ begin
   t1 := next1;
   t2 := next2;
   eventDone := false;
+  instTurn := instWant & (snoopTook | (instTurn & !instTook));
 
   if !exists l : LineT do snp[l].phase = SpQueued | snp[l].phase = SpPipe
                           | snp[l].phase = SpWait endexists then
@@ -1274,6 +1293,7 @@ begin
   hold := 0;
   eventDone := false;
   waitAge := 0;
+  instTurn := false;
   undefine st;
   st.phase := PhIdle;
   undefine am;

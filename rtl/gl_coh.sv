@@ -24,7 +24,12 @@ module gl_coh
   input  logic             rsp_stop_i,
   output logic             req_valid_o,
   output gl_req_flit_t     req_o,
+  // A push is reserved against the queue count at T0, so stop is only checked
+  // by an assertion.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic             req_stop_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [2:0]       req_count_i,  // fabric port's Evict and writeback queue
   input  logic             wb_valid_i,
   input  gl_rsp_in_flit_t  wb_i,
   output logic             wb_stop_o,
@@ -230,7 +235,6 @@ module gl_coh
   // Reservations keep both queues from filling, which only the assertions check.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                      rsp_in_stop;
-  logic                                      req_in_stop;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------
@@ -245,6 +249,13 @@ module gl_coh
   localparam int unsigned SrcRetry = 5;
   localparam int unsigned SrcOwed = 6;
   localparam int unsigned NumSrc = 7;
+
+  // Each same-set operation costs three cycles (admission, return, second
+  // admission), so a turn after every snoop would halve the snoop rate a set
+  // can take. Eight passed snoops keep more than 0.29 snoops a cycle to one
+  // set and still bound the wait of an install.
+  localparam int unsigned InstPassLimit = 8;
+  localparam int unsigned PassCntW = $clog2(InstPassLimit + 1);
 
   logic                t2_row_write;
   logic                bounce;
@@ -266,6 +277,11 @@ module gl_coh
   logic                t0_take;
   op_t                 t0_op;
   logic                pass2_waited_q;  // a second pass was refused last cycle
+  logic                inst_wait;
+  logic                inst_want;
+  logic                inst_gnt;
+  logic                inst_turn;
+  logic [PassCntW-1:0] inst_passed_q;  // new snoops admitted ahead of a waiting install
 
   assign t2_row_write = t2_valid_q & t2_q.kind == OpFill & ~t2_dec_q.drop;
   assign bounce = t1_valid_q & t2_valid_q & t1_q.line[SetW-1:0] == t2_q.line[SetW-1:0];
@@ -330,7 +346,16 @@ module gl_coh
   // A channel's stop depends on its own valid only through registered state.
   // The owed read-out skips a cycle with a snoop in T1, which may claim the
   // same snoop data buffer line.
-  assign snoop_ok = t0_open & ~replay_valid_q & ~(|wake_req) & rsp_room & owed_room;
+  // New snoops stand back for one install once InstPassLimit of them went
+  // ahead of it. Same-set snoops every two cycles would otherwise take every
+  // open T0 cycle for good, since each same-set pair costs a return through
+  // the replay register.
+  assign inst_wait = |pass2_req | inst_valid_i | |retry_req;
+  assign inst_want = |pass2_req | ((inst_valid_i | |retry_req) & fill_room);
+  assign inst_gnt = src_gnt[SrcPass2] | src_gnt[SrcInst] | src_gnt[SrcRetry];
+  assign inst_turn = 32'(inst_passed_q) == InstPassLimit;
+  assign snoop_ok = t0_open & ~replay_valid_q & ~(|wake_req) & rsp_room & owed_room
+                    & ~(inst_turn & inst_want);
   assign inst_ok = t0_open & ~replay_valid_q & ~(|wake_req) & ~(snp_valid_i & snoop_ok)
                    & ~(|pass2_req & pass2_waited_q) & fill_room;
   assign owed_ok = owed_req & (|sdb_free) & ~(t1_valid_q & t1_q.kind == OpSnoop);
@@ -368,6 +393,17 @@ module gl_coh
       pass2_waited_q <= 1'b0;
     end else begin
       pass2_waited_q <= |pass2_req & ~src_gnt[SrcPass2];
+    end
+  end
+
+  // INSTALL TURN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_passed_q <= '0;
+    end else if (!inst_wait || inst_gnt) begin
+      inst_passed_q <= '0;
+    end else if (src_gnt[SrcSnoop] && inst_want) begin
+      inst_passed_q <= inst_passed_q + PassCntW'(1);
     end
   end
 
@@ -878,20 +914,12 @@ module gl_coh
     .count_o(rsp_count)
   );
 
-  gl_fifo #(
-    .T    (gl_req_flit_t),
-    .Depth(ReqDepth)
-  ) u_req_queue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(req_push),
-    .data_i (req_flit),
-    .stop_o (req_in_stop),
-    .valid_o(req_valid_o),
-    .data_o (req_o),
-    .stop_i (req_stop_i),
-    .count_o(req_count)
-  );
+  // Evicts and writebacks go straight into the fabric port's queue, which
+  // holds reads back behind a queued Evict of their line. A queue of our own
+  // would hide those Evicts from that compare.
+  assign req_valid_o = req_push;
+  assign req_o       = req_flit;
+  assign req_count   = req_count_i;
 
   // EVICTION NOTICES
   gl_coh_notice #(
@@ -932,16 +960,11 @@ module gl_coh
       rsp_o
   ));
 
-  a_req_persist :
-  assert property (disable iff (!rst_ni) req_valid_o & req_stop_i |=> req_valid_o && $stable(
-      req_o
-  ));
-
   a_rsp_room :
   assert property (disable iff (!rst_ni) rsp_push |-> !rsp_in_stop);
 
   a_req_room :
-  assert property (disable iff (!rst_ni) req_push |-> !req_in_stop);
+  assert property (disable iff (!rst_ni) req_push |-> !req_stop_i);
 
   a_rsp_bound :
   assert property (disable iff (!rst_ni) 32'(rsp_count) + 32'(rsp_resv_q) <= RspDepth);
@@ -954,6 +977,18 @@ module gl_coh
 
   a_slot_free :
   assert property (disable iff (!rst_ni) t1_parks |-> slot_first != '0);
+
+  // an install passed by InstPassLimit snoops goes before the next one
+  a_inst_turn :
+  assert property (disable iff (!rst_ni) inst_turn & inst_want |-> !src_gnt[SrcSnoop]);
+
+  a_inst_turn_taken :
+  assert property (disable iff (!rst_ni)
+                   inst_turn & inst_want & t0_open & ~replay_valid_q & ~(|wake_req)
+                   |-> inst_gnt);
+
+  a_inst_passed_bound :
+  assert property (disable iff (!rst_ni) 32'(inst_passed_q) <= InstPassLimit);
 
   // A second pass may have been admitted without a row read.
   logic t1_row_read;

@@ -274,7 +274,7 @@ module gl_l1d
                            st_bank_rdata, amo_bank_gnt, amo_bank_rdata, perm_res, st_wake,
                            st_wake_err, amo_wake, amo_wake_err, mshr_busy, err_fill,
                            err_fill_line, mshr_err_proto, fab_err_proto, coh_err_proto,
-                           link_up, vb_busy, snp_wait, coh_req_count};
+                           link_up, vb_busy, snp_wait};
 
   // LOAD PIPES
   for (genvar p = 0; p < NumPipes; p++) begin : g_pipe
@@ -504,6 +504,7 @@ module gl_l1d
     .req_valid_o        (coh_req_valid),
     .req_o              (coh_req),
     .req_stop_i         (coh_req_stop),
+    .req_count_i        (coh_req_count),
     .wb_valid_i         (coh_wb_valid),
     .wb_i               (coh_wb),
     .wb_stop_o          (coh_wb_stop),

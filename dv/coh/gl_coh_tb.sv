@@ -33,6 +33,10 @@ module gl_coh_tb;
   logic                                          req_valid;
   gl_req_flit_t                                  req;
   logic                                          req_stop;
+  logic                                          coh_req_valid;
+  gl_req_flit_t                                  coh_req;
+  logic                                          coh_req_stop;
+  logic                                  [  2:0] coh_req_count;
   logic                                          wb_valid;
   gl_rsp_in_flit_t                               wb;
   logic                                          wb_stop;
@@ -111,9 +115,10 @@ module gl_coh_tb;
     .rsp_valid_o        (rsp_valid),
     .rsp_o              (rsp),
     .rsp_stop_i         (rsp_stop),
-    .req_valid_o        (req_valid),
-    .req_o              (req),
-    .req_stop_i         (req_stop),
+    .req_valid_o        (coh_req_valid),
+    .req_o              (coh_req),
+    .req_stop_i         (coh_req_stop),
+    .req_count_i        (coh_req_count),
     .wb_valid_i         (wb_valid),
     .wb_i               (wb),
     .wb_stop_o          (wb_stop),
@@ -180,6 +185,22 @@ module gl_coh_tb;
     .notice_mark_o      (notice_mark),
     .notice_clear_i     (notice_clear),
     .err_proto_o        (err_proto)
+  );
+
+  // the fabric port's Evict and writeback queue, which the state pipe fills
+  gl_fifo #(
+    .T    (gl_req_flit_t),
+    .Depth(4)
+  ) u_req_queue (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .valid_i(coh_req_valid),
+    .data_i (coh_req),
+    .stop_o (coh_req_stop),
+    .valid_o(req_valid),
+    .data_o (req),
+    .stop_i (req_stop),
+    .count_o(coh_req_count)
   );
 
   // ERRORS AND RANDOM

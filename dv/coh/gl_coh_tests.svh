@@ -271,6 +271,32 @@ task automatic test_lock_wait();
   settle();
 endtask
 
+// Snoops that miss keep SNP in valid in every cycle, on the set of waiting
+// installs. The installs still finish, because a snoop may pass a waiting
+// install only so many times.
+task automatic test_snoop_flood();
+  int unsigned start;
+  int unsigned waited = 0;
+  settle();
+  start = fills_done;
+  for (int e = 0; e < NumFb; e++) fill(make_line(60, 1600 + e), MoesiE);
+  while (fills_done < start + NumFb && waited < 2000) begin
+    if (snp_queue.size() < 2) snoop(make_line(60, 1700 + waited % 256), SnpShared);
+    step();
+    waited++;
+  end
+  if (fills_done < start + NumFb) begin
+    fail($sformatf(
+         "%0d of %0d installs done after %0d cycles of same-set snoops",
+         fills_done - start,
+         NumFb,
+         waited
+         ));
+  end
+  wait_answers();
+  settle();
+endtask
+
 // More lines leave than the notice queue holds while notices are stopped.
 task automatic test_notice_overflow();
   for (int i = 0; i < 12; i++) fill(make_line(55 + i % 2, 1500 + i), MoesiS);
@@ -337,6 +363,7 @@ task automatic run_test(string name);
     "lock_wait": test_lock_wait();
     "second_pass_snoop": test_second_pass_snoop();
     "notice_overflow": test_notice_overflow();
+    "snoop_flood": test_snoop_flood();
     "random": test_random();
     default: fail($sformatf("no test %s", name));
   endcase
