@@ -549,6 +549,8 @@ module gl_tb_top
   // Pauses the loads and peers, waits until the cache and the home are quiet, and counts the
   // set's holders. The wait includes 64 cycles without a REQ flit so that a victim's Evict has
   // left the cache.
+  bit draining;  // the final drain has started, so a pause must not restart traffic
+
   task automatic quiesce_loop();
     longint unsigned mark = quiesce_every;
     forever begin
@@ -570,8 +572,10 @@ module gl_tb_top
         end
       end
       check_set_holders($sformatf("pause at cycle %0d", cycle));
-      u_home.ghost_period = ghosts;
-      peer_traffic = (u_home.num_peers != 0);
+      if (!draining) begin
+        u_home.ghost_period = ghosts;
+        peer_traffic = (u_home.num_peers != 0);
+      end
       u_core.paused = 1'b0;
       mark += quiesce_every;
     end
@@ -769,6 +773,7 @@ module gl_tb_top
       @(posedge clk);
       check_watchdog();
     end
+    draining = 1'b1;
     peer_traffic = 1'b0;
     starve_period = 0;
     u_home.starve = 1'b0;
