@@ -1,0 +1,40 @@
+# Random simulation of the proof harnesses, so every property also runs in Verilator.
+SHELL   := /bin/bash
+ROOT    := $(abspath ..)
+OUT     ?= $(ROOT)/build/formal/sim
+HARNESS ?= eb
+DEPTH   ?= 2
+CREDITS ?= 4
+SEED    ?= 1
+CYCLES  ?= 100000
+
+RTL_eb     := gl_eb.sv
+RTL_fifo   := gl_fifo.sv
+RTL_credit := gl_credit_tx.sv gl_credit_rx.sv
+RTL_mshr   := gl_pkg.sv gl_mshr_alloc.sv gl_mshr_answer.sv gl_mshr_fill.sv gl_mshr.sv
+HARNESS_mshr := gl_formal_mshr.sv
+HARNESS_eb     := gl_formal_order.sv gl_formal_eb.sv
+HARNESS_fifo   := gl_formal_order.sv gl_formal_fifo.sv
+HARNESS_credit := gl_formal_order.sv gl_formal_credit.sv
+
+SOURCES := $(addprefix $(ROOT)/rtl/,$(RTL_$(HARNESS))) \
+  $(addprefix $(CURDIR)/,gl_formal_source.sv $(HARNESS_$(HARNESS)) gl_formal_tb.sv)
+BUILD   := $(HARNESS)_d$(DEPTH)_c$(CREDITS)
+BIN     := $(OUT)/$(BUILD)/Vgl_formal_tb
+
+.PHONY: build run
+build: $(BIN)
+
+# -Wno-fatal: the RTL is linted by the lint target, and a harness warning
+# should not stop the build. Verilator runs in the build folder so that it
+# does not pick up the harnesses of other units from this one.
+$(BIN): $(SOURCES) Makefile
+	mkdir -p $(OUT)/$(BUILD)
+	cd $(OUT)/$(BUILD) && verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
+	  --x-assign unique --x-initial unique --top-module gl_formal_tb \
+	  -GHarness='"$(HARNESS)"' -GDepth=$(DEPTH) -GMaxCredits=$(CREDITS) -GCycles=$(CYCLES) \
+	  --Mdir $(OUT)/$(BUILD)/obj -o $(BIN) $(SOURCES) \
+	  > $(OUT)/$(BUILD)/build.log 2>&1 || { cat $(OUT)/$(BUILD)/build.log; exit 1; }
+
+run: build
+	$(BIN) +verilator+seed+$(SEED) +verilator+rand+reset+2
