@@ -1,0 +1,45 @@
+export PLATFORM = asap7
+
+# DESIGN
+# The build top is chosen on the command line (DESIGN_NAME=gl_l1d_small). A
+# unit can be synthesized alone by also giving GL_FILE_LIST.
+GL_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME     ?= gl_l1d_large
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+GL_FILE_LIST           ?= $(GL_ROOT)/rtl/$(DESIGN_NAME).f
+
+export VERILOG_FILES = $(addprefix $(GL_ROOT)/,$(shell grep -v '^\s*\(#\|//\|$$\)' $(GL_FILE_LIST)))
+export SDC_FILE      = $(GL_ROOT)/syn/gl_l1d.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+
+# FSM extraction is skipped because Yosys did not finish extracting the lock
+# index registers of gl_mshr in ten minutes. The state registers keep the
+# encoding written in the RTL.
+export SYNTH_ARGS = -noabc -nofsm
+
+# Left empty so that adders go through ABC with the rest of the logic rather
+# than onto the platform's full-adder cells.
+export ADDER_MAP_FILE =
+
+# CORNERS AND MACROS
+export CORNER  = WC
+export CORNERS = WC BC
+
+GL_MACROS = fakeram_256x64 fakeram7_128x64 fakeram7_64x256
+
+export ADDITIONAL_LIBS = $(foreach macro,$(GL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(GL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# The fakeram macros have no layout of their own.
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,32 @@
+# CLOCK
+# ASAP7 times are in picoseconds.
+set clock_period 2604
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# PORTS
+set reset_port [get_ports rst_ni]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_port]
+
+# The logic outside a port takes up to 30% of the cycle. For hold, an input
+# is assumed to come straight from a flop, so its earliest arrival is just
+# under the fastest clock-to-output delay at the fast corner (about 34 ps), and
+# an output must stay stable for the receiving flop's hold time (under 10 ps).
+set port_max_delay [expr {0.30 * $clock_period}]
+set input_min_delay 30
+set output_min_delay -10
+
+set_input_delay -max $port_max_delay -clock clk $data_inputs
+set_input_delay -min $input_min_delay -clock clk $data_inputs
+set_output_delay -max $port_max_delay -clock clk [all_outputs]
+set_output_delay -min $output_min_delay -clock clk [all_outputs]
+
+# Load in femtofarads
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# RESET
+# The reset is not timed because it has no buffer tree before placement, and
+# its single driver into every flop would hide the data paths. Its recovery
+# and removal checks have to be timed once the tree is built.
+set_false_path -from $reset_port
