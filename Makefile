@@ -20,6 +20,7 @@ ci:
 	$(MAKE) --no-print-directory -k lint || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	$(MAKE) --no-print-directory -k elab || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
 	exit $$status
 
 # LINT
@@ -69,6 +70,30 @@ $(OUT)/model/%.pass: model/%.m
 	  echo "model $*: failed, exit status $$status"; exit 1; fi
 	@touch $@
 
+# FORMAL
+# SymbiYosys proofs of formal/*.sby, run from formal/ because the .sby files
+# name their sources relative to it. The target fails when a proof fails or
+# does not finish within its own timeout. The MSHR proof is bounded, and its
+# depth is set in formal/mshr.sby.
+SBY            ?= sby
+FORMAL_PROOFS  := eb fifo credit mshr
+FORMAL_JOBS    ?= 2
+FORMAL_TIMEOUT ?= 900
+
+.PHONY: formal
+formal:
+	@mkdir -p $(OUT)/formal; status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  start=$$(date +%s); \
+	  (cd formal && timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_JOBS) \
+	    --prefix $(CURDIR)/$(OUT)/formal/$$proof $$proof.sby) > $(OUT)/formal/$$proof.log 2>&1; \
+	  result=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  grep -E '\] DONE' $(OUT)/formal/$$proof.log | sed 's/^SBY *[0-9:]* //'; \
+	  if [ $$result -eq 0 ]; then echo "formal $$proof: passed in $$seconds s"; \
+	  else echo "formal $$proof: failed or did not finish, exit status $$result, $$seconds s"; \
+	    status=1; fi; \
+	done; exit $$status
+
 # FORMAT
 VERIBLE_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
   --named_port_indentation=indent --named_parameter_indentation=indent \
@@ -79,6 +104,46 @@ format-check:
 	  verible-verilog-format $(VERIBLE_FLAGS) --verify $$file > /dev/null 2>&1 \
 	    || { echo "$$file is not formatted"; status=1; }; \
 	done; exit $$status
+
+# MUTANTS
+# A unit's rows run once its own tests pass; see dv/mutants/table.tsv.
+MUTANT_UNITS ?= cells mshr fab coh
+MUTANT_JOBS  ?= 2
+
+.PHONY: mutants
+mutants:
+	scripts/mutants_run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --work $(OUT)/mutants
+
+# SYNTHESIS
+# Each build goes through the OpenROAD flow's synthesis for ASAP7, and
+# syn/report.tcl times the netlist at the slow corner. The target also fails
+# when the report lacks one of its figures.
+FLOW_HOME   ?=
+SYNTH_CORES ?= 2
+SYNTH_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
+  WORK_HOME=$(CURDIR)/$(OUT)/synth/$* NUM_CORES=$(SYNTH_CORES)
+SYNTH_FIGURES := 'cells' 'macros' 'area \(um2\)' 'worst setup slack WC \(ps\)'
+
+# The builds run one after the other, because each flow takes a few cores.
+.PHONY: synth $(BUILDS:%=synth-%)
+synth:
+	@for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory synth-$$build || exit 1; \
+	done
+
+$(BUILDS:%=synth-%): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	rm -f $(OUT)/synth/$*/report.txt
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+	  GL_REPORT=$(CURDIR)/$(OUT)/synth/$*/report.txt > $(OUT)/synth/$*/report.log 2>&1 \
+	  || { tail -n 20 $(OUT)/synth/$*/report.log; exit 1; }
+	@for figure in $(SYNTH_FIGURES); do \
+	  grep -Eq "^$$figure +-?[0-9]" $(OUT)/synth/$*/report.txt 2>/dev/null \
+	    || { echo "synth $*: the report lacks a figure for $$figure"; exit 1; }; \
+	done
+	@cat $(OUT)/synth/$*/report.txt
 
 clean:
 	rm -rf $(OUT)
