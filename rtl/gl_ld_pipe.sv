@@ -84,7 +84,7 @@ module gl_ld_pipe
   localparam logic [AntiW-1:0] AntiMax = '1;
 
   function automatic logic killed(logic [LdIdW-1:0] id, logic kill_valid, ld_kill_t kill);
-    return kill_valid && (id == kill.id || (kill.younger && ld_younger(id, kill.id)));
+    return kill_valid && ld_kill_covers(id, kill.id, kill.younger);
   endfunction
 
   function automatic logic [7:0] byte_mask(logic [2:0] offset, gl_size_e size);

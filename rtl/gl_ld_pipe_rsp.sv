@@ -41,7 +41,7 @@ module gl_ld_pipe_rsp
   localparam int unsigned NumWrites = 3;
 
   function automatic logic killed(logic [LdIdW-1:0] id, logic kill_valid, ld_kill_t kill);
-    return kill_valid && (id == kill.id || (kill.younger && ld_younger(id, kill.id)));
+    return kill_valid && ld_kill_covers(id, kill.id, kill.younger);
   endfunction
 
   // ENTRIES

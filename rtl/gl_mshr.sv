@@ -139,7 +139,7 @@ module gl_mshr
   // HELPERS
   function automatic logic kill_hits(logic valid, gl_ld_kill_t kill, gl_tgt_kind_e kind,
                                      logic [LdIdW-1:0] id);
-    return valid && kind == TgtLoad && (id == kill.id || (kill.younger && ld_younger(id, kill.id)));
+    return valid && kind == TgtLoad && ld_kill_covers(id, kill.id, kill.younger);
   endfunction
 
   // bit k is set when any bit below k is, by a log-depth prefix OR

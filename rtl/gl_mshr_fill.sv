@@ -100,7 +100,7 @@ module gl_mshr_fill
 
   function automatic logic kill_hits(logic valid, gl_ld_kill_t kill, gl_tgt_kind_e kind,
                                      logic [LdIdW-1:0] id);
-    return valid && kind == TgtLoad && (id == kill.id || (kill.younger && ld_younger(id, kill.id)));
+    return valid && kind == TgtLoad && ld_kill_covers(id, kill.id, kill.younger);
   endfunction
 
   // STATE

@@ -336,6 +336,12 @@ package gl_pkg;
     return a[LdIdW-2:0] < b[LdIdW-2:0];
   endfunction
 
+  // a kill of kill_id, and of every younger load when younger is set, covers id
+  function automatic logic ld_kill_covers(logic [LdIdW-1:0] id, logic [LdIdW-1:0] kill_id,
+                                          logic younger);
+    return id == kill_id || (younger && ld_younger(id, kill_id));
+  endfunction
+
   function automatic logic size_aligned(logic [2:0] offset, gl_size_e size);
     case (size)
       SizeB:   return 1'b1;
