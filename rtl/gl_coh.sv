@@ -29,7 +29,7 @@ module gl_coh
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic             req_stop_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [2:0]       req_count_i,  // fabric port's Evict and writeback queue
+  input  logic [CohReqCountW-1:0] req_count_i,  // fabric port's Evict and writeback queue
   input  logic             wb_valid_i,
   input  gl_rsp_in_flit_t  wb_i,
   output logic             wb_stop_o,
@@ -130,9 +130,9 @@ module gl_coh
   localparam int unsigned NumOwed = 8;
   localparam int unsigned OwedW = $clog2(NumOwed);
   localparam int unsigned RspDepth = 4;
-  localparam int unsigned ReqDepth = 4;
+  localparam int unsigned ReqDepth = CohReqDepth;
   localparam int unsigned RspCntW = $clog2(RspDepth + 1);
-  localparam int unsigned ReqCntW = $clog2(ReqDepth + 1);
+  localparam int unsigned ReqCntW = CohReqCountW;
 
   // OPERATIONS
   typedef enum logic [2:0] {
@@ -232,7 +232,7 @@ module gl_coh
   logic                                      req_push;
   gl_req_flit_t                              req_flit;
   logic             [ ReqCntW-1:0]           req_count;
-  // Reservations keep both queues from filling, which only the assertions check.
+  // Reservations keep the RSP queue from filling, which only the assertions check.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                      rsp_in_stop;
   /* verilator lint_on UNUSEDSIGNAL */

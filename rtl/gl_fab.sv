@@ -10,7 +10,7 @@ module gl_fab
   parameter type dat_out_flit_t = gl_dat_out_flit_t,
   parameter type dat_in_flit_t = gl_dat_in_flit_t,
   parameter int unsigned MaxCredits = 16,  // most credits the home may give an outbound link
-  parameter int unsigned ReqQueueDepth = 4,
+  parameter int unsigned ReqQueueDepth = CohReqDepth,
   localparam int unsigned ReqCountW = $clog2(ReqQueueDepth + 1)
 ) (
   input logic clk_i,

@@ -218,7 +218,7 @@ module gl_l1d
   logic             coh_req_valid;
   gl_req_flit_t     coh_req;
   logic             coh_req_stop;
-  logic [2:0]       coh_req_count;
+  logic [CohReqCountW-1:0] coh_req_count;
   logic             coh_rsp_valid;
   gl_rsp_out_flit_t coh_rsp;
   logic             coh_rsp_stop;

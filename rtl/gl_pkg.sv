@@ -36,6 +36,12 @@ package gl_pkg;
   localparam int unsigned RegAddrW   = 8;
   localparam int unsigned RegW       = 64;
 
+  // FABRIC PORT QUEUES
+  // The state pipe reserves REQ slots against the fabric port's queue of
+  // Evicts and writebacks, so both units take its depth from here.
+  localparam int unsigned CohReqDepth  = 4;
+  localparam int unsigned CohReqCountW = $clog2(CohReqDepth + 1);
+
   // CONFIGURATION
   typedef struct packed {
     int unsigned NumWays;

@@ -36,7 +36,7 @@ module gl_coh_tb;
   logic                                          coh_req_valid;
   gl_req_flit_t                                  coh_req;
   logic                                          coh_req_stop;
-  logic                                  [  2:0] coh_req_count;
+  logic                         [CohReqCountW-1:0] coh_req_count;
   logic                                          wb_valid;
   gl_rsp_in_flit_t                               wb;
   logic                                          wb_stop;
@@ -190,7 +190,7 @@ module gl_coh_tb;
   // the fabric port's Evict and writeback queue, which the state pipe fills
   gl_fifo #(
     .T    (gl_req_flit_t),
-    .Depth(4)
+    .Depth(CohReqDepth)
   ) u_req_queue (
     .clk_i  (clk),
     .rst_ni (rst_n),
