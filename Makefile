@@ -40,8 +40,12 @@ $(BUILDS:%=lint-%): lint-%:
 	$(SLANG) -q -Wextra -Werror -DSYNTHESIS syn/gl_fakeram_bb.sv -f rtl/$*.f --top $*
 
 # TESTS
+# Tests run in parallel, one per core unless TEST_JOBS says otherwise. Their
+# images and logs go under OUT.
+TEST_JOBS ?= $(shell nproc)
+
 test:
-	dv/run_tests.sh
+	TEST_JOBS=$(TEST_JOBS) OUT=$(abspath $(OUT)) dv/run_tests.sh
 
 # ELABORATION
 elab: $(BUILDS:%=elab-%)

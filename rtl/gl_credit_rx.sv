@@ -33,10 +33,10 @@ module gl_credit_rx #(
   logic              give;
 
   assign push = enable_i & valid_i;
-  assign pop = enable_i & valid_o & ~stop_i;
+  assign pop = valid_o & ~stop_i;
   assign give = enable_i & (pop | (owed_q != '0));
 
-  assign valid_o = (count_q != '0);
+  assign valid_o = enable_i & (count_q != '0);
   assign credit_o = credit_q;
 
   // BUFFER CONTROL
@@ -107,7 +107,10 @@ module gl_credit_rx #(
   assert property (disable iff (!rst_ni) (count_q == '0 || count_q == Full) == ptr_equal);
 
   a_out_persist :
-  assert property (disable iff (!rst_ni) out_held |=> valid_o && $stable(data_o));
+  assert property (disable iff (!rst_ni || !enable_i) out_held |=> valid_o && $stable(data_o));
+
+  a_quiet_disabled :
+  assert property (disable iff (!rst_ni) enable_i || !valid_o);
 
   a_known :
   assert property (disable iff (!rst_ni) !$isunknown({valid_o, credit_o}));

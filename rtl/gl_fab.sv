@@ -396,14 +396,16 @@ module gl_fab
   assign dat_buf_stop     = dat_op_ok && mshr_dat_stop_i;
 
   // PROTOCOL ERROR
+  // A pulse in each cycle that drops a flit. The register file keeps the
+  // sticky bit, and a held level would set it again after every clear.
   logic proto_err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       proto_err_q <= 1'b0;
-    end else if (snp_credit_err || snp_op_err || rsp_credit_err || rsp_op_err
-                 || dat_credit_err || dat_op_err) begin
-      proto_err_q <= 1'b1;
+    end else begin
+      proto_err_q <= snp_credit_err || snp_op_err || rsp_credit_err || rsp_op_err
+                     || dat_credit_err || dat_op_err;
     end
   end
 
@@ -516,9 +518,6 @@ module gl_fab
 
   a_snp_rsp_op :
   assert property (disable iff (!rst_ni) coh_rsp_valid_i |-> coh_rsp_i.op == RspSnpResp);
-
-  a_proto_err_sticky :
-  assert property (disable iff (!rst_ni) proto_err_q |=> proto_err_q);
 `endif
 
 endmodule

@@ -25,15 +25,14 @@ module gl_fab_bypass #(
   fill_e fill_d;
   T      head_q;
   T      tail_q;
-  logic  ready_q;  // low in reset so that no transfer is taken
 
   logic  in_fire;
   logic  out_fire;
 
-  // Stop comes from flops only. While empty the input goes straight out, so
-  // the buffer adds no cycle to the path.
-  assign stop_o   = (fill_q == BufTwo) | ~ready_q;
-  assign valid_o  = (fill_q != BufEmpty) | (valid_i & ready_q);
+  // Stop comes from flops and the reset only. While empty the input goes
+  // straight out, so the buffer adds no cycle to the path.
+  assign stop_o   = (fill_q == BufTwo) | ~rst_ni;
+  assign valid_o  = (fill_q != BufEmpty) | (valid_i & rst_ni);
   assign data_o   = (fill_q != BufEmpty) ? head_q : data_i;
   assign in_fire  = valid_i & ~stop_o;
   assign out_fire = valid_o & ~stop_i;
@@ -54,11 +53,9 @@ module gl_fab_bypass #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_q  <= BufEmpty;
-      ready_q <= 1'b0;
+      fill_q <= BufEmpty;
     end else begin
-      fill_q  <= fill_d;
-      ready_q <= 1'b1;
+      fill_q <= fill_d;
     end
   end
 

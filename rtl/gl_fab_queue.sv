@@ -31,29 +31,20 @@ module gl_fab_queue #(
   logic [  PtrW-1:0] wr_ptr_q;
   logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
-  logic              ready_q;  // low in reset so that no transfer is taken
 
   logic              push;
   logic              pop;
 
-  assign stop_o = (count_q == Full) | ~ready_q;
-  assign valid_o = (count_q != '0);
+  assign stop_o = (count_q == Full) | clear_i | ~rst_ni;
+  assign valid_o = (count_q != '0) & ~clear_i;
   assign data_o = mem_q[rd_ptr_q];
   assign count_o = count_q;
 
-  assign push = valid_i & ~stop_o & ~clear_i;
-  assign pop = valid_o & ~stop_i & ~clear_i;
+  assign push = valid_i & ~stop_o;
+  assign pop = valid_o & ~stop_i;
 
   assign slot_valid_o = used_q;
   assign slot_data_o = mem_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
 
   // POINTERS AND SLOT FLAGS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,6 +107,12 @@ module gl_fab_queue #(
 
   a_out_persist :
   assert property (disable iff (!rst_ni || clear_i) out_held |=> valid_o && $stable(data_o));
+
+  a_stop_full :
+  assert property (disable iff (!rst_ni) stop_o == (count_q == Full || clear_i));
+
+  a_quiet_clear :
+  assert property (disable iff (!rst_ni) !clear_i || !valid_o);
 `endif
 
 endmodule

@@ -1,8 +1,8 @@
 ROOT    := $(abspath ../..)
-OUT     := $(ROOT)/build/dv/cells
+OUT     ?= $(ROOT)/build/dv/cells
 SEED    ?= 1
 RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_eb.sv gl_fifo.sv gl_rr_arb.sv gl_prio_arb.sv \
-             gl_credit_tx.sv gl_credit_rx.sv gl_ram_1p.sv)
+             gl_credit_tx.sv gl_credit_rx.sv gl_fab_queue.sv gl_ram_1p.sv)
 TB      := gl_cells_tb_pkg.sv gl_cells_src.sv gl_cells_sink.sv gl_cells_tb.sv
 
 .PHONY: build run run_ram

@@ -1,4 +1,4 @@
-// Random and throughput test of the elastic buffer, FIFO, credit link, arbiters and RAM model.
+// Random, throughput and reset-edge test of the common cells, fabric queue and RAM model.
 module gl_cells_tb;
   import gl_cells_tb_pkg::*;
 
@@ -197,6 +197,48 @@ module gl_cells_tb;
     end
   end
 
+  // RESET AND LINK EDGE CHECKS
+  // The sources are busy around the reset of the cells, so the EB and FIFOs
+  // get an item in the first cycle after it.
+  logic        dut_rst_q;
+  int unsigned edge_errors;
+  int unsigned first_cycle_items;
+
+  always_ff @(posedge clk) begin
+    if (!env_rst_n) begin
+      dut_rst_q         <= 1'b0;
+      edge_errors       <= 0;
+      first_cycle_items <= 0;
+    end else begin
+      dut_rst_q <= dut_rst_n;
+      for (int unsigned p = 0; p < NumPipes; p++) begin
+        if (!dut_rst_n && snk_valid[p]) begin
+          edge_errors <= edge_errors + 1;
+          $display("%s: valid offered in reset at %0t", PipeName[p], $time);
+        end
+        if (!dut_rst_n && src_valid[p] && !src_stop[p]) begin
+          edge_errors <= edge_errors + 1;
+          $display("%s: item taken in reset at %0t", PipeName[p], $time);
+        end
+        if (p >= 3 && !link_en && snk_valid[p]) begin
+          edge_errors <= edge_errors + 1;
+          $display("%s: valid offered with the link down at %0t", PipeName[p], $time);
+        end
+      end
+      if (dut_rst_n && !dut_rst_q) begin
+        for (int unsigned p = 0; p < 3; p++) begin
+          if (src_valid[p] && src_stop[p]) begin
+            edge_errors <= edge_errors + 1;
+            $display("%s: item not taken in the first cycle after reset at %0t", PipeName[p],
+                     $time);
+          end
+        end
+        first_cycle_items <= first_cycle_items + int'(src_valid[0]) + int'(src_valid[1])
+                             + int'(src_valid[2]);
+      end
+    end
+  end
+
   // ARBITER REFERENCE
   localparam int unsigned ArbN = 5;
 
@@ -337,6 +379,67 @@ module gl_cells_tb;
     end
   end
 
+  // LONE RECEIVE BUFFER AND QUEUE
+  // Driven by the test itself, so that a flit can arrive in the first cycle
+  // after reset and items are held when the enable drops.
+  localparam int unsigned EdgeDepth = 4;
+
+  logic                        edge_rst_n;
+  logic                        edge_en;
+  logic                        edge_valid;
+  item_t                       edge_data;
+  logic                        edge_stop;
+  logic                        rx_valid;
+  item_t                       rx_data;
+  logic                        rx_credit;
+  logic                        queue_stop;
+  logic                        queue_valid;
+  item_t                       queue_data;
+  logic        [          2:0] queue_count;
+  logic        [EdgeDepth-1:0] queue_slot_valid;
+  item_t       [EdgeDepth-1:0] queue_slot_data;
+  int unsigned                 directed_errors;
+
+  gl_credit_rx #(
+    .T    (item_t),
+    .Depth(EdgeDepth)
+  ) u_edge_rx (
+    .clk_i   (clk),
+    .rst_ni  (edge_rst_n),
+    .enable_i(edge_en),
+    .valid_i (edge_valid),
+    .flit_i  (edge_data),
+    .credit_o(rx_credit),
+    .valid_o (rx_valid),
+    .data_o  (rx_data),
+    .stop_i  (edge_stop)
+  );
+
+  gl_fab_queue #(
+    .T    (item_t),
+    .Depth(EdgeDepth)
+  ) u_edge_queue (
+    .clk_i       (clk),
+    .rst_ni      (edge_rst_n),
+    .clear_i     (!edge_en),
+    .valid_i     (edge_valid),
+    .data_i      (edge_data),
+    .stop_o      (queue_stop),
+    .valid_o     (queue_valid),
+    .data_o      (queue_data),
+    .stop_i      (edge_stop),
+    .count_o     (queue_count),
+    .slot_valid_o(queue_slot_valid),
+    .slot_data_o (queue_slot_data)
+  );
+
+  function automatic void expect_edge(bit ok, string what);
+    if (!ok) begin
+      directed_errors++;
+      $display("edge: %s at %0t", what, $time);
+    end
+  endfunction
+
   // STIMULUS
   int unsigned reset_at;
   int unsigned reset_len;
@@ -350,11 +453,66 @@ module gl_cells_tb;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // Reset and enable edges of the lone buffer and queue. Inputs change and
+  // outputs are checked at the falling edge.
+  task automatic edge_test();
+    directed_errors = 0;
+    edge_en    = 1'b1;
+    edge_stop  = 1'b1;
+    edge_valid = 1'b1;
+    edge_data  = make_item(100);
+    edge_rst_n = 1'b0;
+    step(3);
+    expect_edge(!rx_valid && !queue_valid, "valid offered in reset");
+    expect_edge(queue_stop, "queue takes an item in reset");
+
+    // an item offered in the first cycle after reset
+    edge_rst_n = 1'b1;
+    edge_data  = make_item(101);
+    #1;
+    expect_edge(!queue_stop, "queue stops in the first cycle after reset");
+    step(1);
+    edge_data = make_item(102);
+    step(1);
+    edge_valid = 1'b0;
+    expect_edge(rx_valid && rx_data == make_item(101),
+                "buffer lost the flit of the first cycle after reset");
+    expect_edge(queue_valid && queue_data == make_item(101) && queue_count == 3'd2,
+                "queue lost the item of the first cycle after reset");
+
+    // enable drops with both items held
+    step(2);
+    edge_en = 1'b0;
+    #1;
+    expect_edge(!rx_valid, "buffer offers a flit in the cycle its enable drops");
+    expect_edge(!queue_valid && queue_stop, "queue offers or takes an item while cleared");
+    step(1);
+    edge_en    = 1'b1;
+    edge_stop  = 1'b0;
+    edge_valid = 1'b1;
+    edge_data  = make_item(103);
+    #1;
+    expect_edge(!rx_valid && !queue_valid, "items left after the enable dropped");
+    expect_edge(!queue_stop, "queue stops in the first cycle after the enable returns");
+    step(1);
+    edge_valid = 1'b0;
+    expect_edge(rx_valid && rx_data == make_item(103), "buffer lost the flit after the enable");
+    expect_edge(queue_valid && queue_data == make_item(103),
+                "queue lost the item after the enable");
+    step(1);
+    expect_edge(!rx_valid && !queue_valid, "item offered twice");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("gl_cells_tb: seed %0d", seed);
     env_rst_n      = 1'b0;
     dut_rst_n      = 1'b0;
+    edge_rst_n     = 1'b0;
+    edge_en        = 1'b1;
+    edge_valid     = 1'b0;
+    edge_data      = make_item(0);
+    edge_stop      = 1'b1;
     link_en        = 1'b1;
     hold           = 1'b0;
     bubble_pct     = 0;
@@ -419,6 +577,8 @@ module gl_cells_tb;
     hold = 1'b1;
     step(DrainCycles);
 
+    edge_test();
+
     // RESULTS
     for (int unsigned p = 0; p < NumPipes; p++) begin
       $display("%-8s received %6d lost %3d errors %0d, full rate %4d items in %0d cycles",
@@ -444,6 +604,11 @@ module gl_cells_tb;
     if (arb_errors != 0 || rr_grants < MinItems) failures++;
     if (ram_errors != 0 || ram_reads < MinItems) failures++;
     if (count_errors != 0) failures++;
+    $display(
+        "edges: %0d errors, %0d items offered in the first cycle after reset, %0d directed errors",
+        edge_errors, first_cycle_items, directed_errors);
+    if (edge_errors != 0 || directed_errors != 0) failures++;
+    if (first_cycle_items < 3) failures++;
 
     if (failures == 0) begin
       $display("PASS");

@@ -168,6 +168,7 @@ module gl_fab_tb;
   bit                 withhold_test;
   bit                 noise_down;  // random flits and credits while the link is down
   bit                 tput_mode;
+  bit                 edge_all;  // check the bypass buffers after reset too
 
   // Receive depth of each outbound link at the home
   int unsigned        home_cap                                                       [NumLinks];
@@ -909,6 +910,42 @@ module gl_fab_tb;
     end
   end
 
+  // RESET AND LINK EDGES
+  // Every source offers on the last reset cycle, so each must be taken in the
+  // first cycle after reset. The receive buffers must go quiet in the cycle
+  // the link drops, before they are emptied.
+  int unsigned first_cycles;
+  int unsigned loaded_drops;
+  int unsigned proto_pulses;
+  logic        link_up_seen;
+
+  task automatic check_edges();
+    if (was_reset && !in_reset) begin
+      first_cycles++;
+      if (!(coh_req_valid && mshr_req_valid && coh_rsp_valid && mshr_ack_valid && coh_dat_valid))
+        fail("a source was idle in the first cycle after reset");
+      if (coh_req_stop) fail("state pipe request not taken in the first cycle after reset");
+      if (coh_dat_stop) fail("DAT out not taken in the first cycle after reset");
+      if (edge_all) begin
+        if (mshr_req_stop) fail("MSHR read not taken in the first cycle after reset");
+        if (coh_rsp_stop) fail("SnpResp not taken in the first cycle after reset");
+        if (mshr_ack_stop) fail("CompAck not taken in the first cycle after reset");
+      end
+    end
+
+    if (!link_up) begin
+      if (u_dut.u_snp_rx.valid_o) fail("SNP buffer offers a flit with the link down");
+      if (u_dut.u_dat_rx.valid_o) fail("DAT in buffer offers a flit with the link down");
+      if (u_dut.u_rsp_in.comp_queue_valid) fail("Comp queue offers a flit with the link down");
+      if (u_dut.u_rsp_in.wb_queue_valid) fail("WbGo queue offers a flit with the link down");
+      if (link_up_seen && rst_n && (u_dut.u_snp_rx.count_q != 0 || u_dut.u_dat_rx.count_q != 0
+          || u_dut.u_rsp_in.comp_count != 0 || u_dut.u_rsp_in.wb_count != 0)) begin
+        loaded_drops++;
+      end
+    end
+    link_up_seen = link_up;
+  endtask
+
   // MAIN LOOP
   longint unsigned last_progress;
   longint unsigned progress_count;
@@ -929,6 +966,7 @@ module gl_fab_tb;
     end
 
     // Scoreboard checks on the cycle that just ended
+    check_edges();
     check_sinks();
     home_step();
 
@@ -969,13 +1007,14 @@ module gl_fab_tb;
     end
 
     if (proto_kind == 4 && overrun_phase) coh_snp_stop <= 1'b1;
+    if (proto_err) proto_pulses++;
     if (!proto_injected && proto_err && rst_n) fail("protocol error raised with no fault injected");
-    if (proto_injected && !proto_err && cyc - proto_at == 16)
+    if (proto_injected && proto_pulses == 0 && cyc - proto_at == 16)
       fail("protocol error not raised within 16 cycles");
 
     // The state pipe reserves REQ queue slots by the count, so the queue
     // must stop exactly when the count reaches its depth.
-    if (!in_reset && !was_reset && coh_req_stop != (coh_req_count == 3'(ReqQueueDepth))) begin
+    if (!in_reset && coh_req_stop != (coh_req_count == 3'(ReqQueueDepth))) begin
       fail($sformatf("REQ queue stop %0b with count %0d", coh_req_stop, coh_req_count));
     end
 
@@ -1014,6 +1053,7 @@ module gl_fab_tb;
     proto_kind  = 0;
     withhold    = 1'b0;
     tput_mode   = 1'b0;
+    edge_all    = 1'b0;
 
     read_pct = src_pct;
     pipe_pct = src_pct;
@@ -1044,6 +1084,11 @@ module gl_fab_tb;
       "reset": begin
         resets_left = 12;
         noise_down = 1'b1;
+        traffic_cycles = 30000;
+      end
+      "reset_edge": begin
+        resets_left = 12;
+        edge_all = 1'b1;
         traffic_cycles = 30000;
       end
       "drop": begin
@@ -1187,10 +1232,16 @@ module gl_fab_tb;
       fail("RSP out credits lost or made up");
     if (int'(u_dut.u_dat_tx.credit_q) != int'(held[LinkDat]))
       fail("DAT out credits lost or made up");
+    // One flit is dropped per injected fault, so the error pulses once.
     if (proto_kind != 0) begin
       if (!proto_injected) fail("protocol fault was never injected");
-      else if (!proto_err) fail("protocol error not raised");
+      else if (proto_pulses != 1)
+        fail($sformatf("protocol error high for %0d cycles, expected 1", proto_pulses));
     end
+    $display("first cycles after reset checked: %0d, link drops with flits held: %0d",
+             first_cycles, loaded_drops);
+    if (first_cycles == 0) fail("no first cycle after reset was checked");
+    if (test_name == "drop" && loaded_drops == 0) fail("no link drop met a held flit");
 
     $display("transfers: REQ %0d RSP out %0d DAT out %0d SNP %0d Comp %0d WbGo %0d DAT in %0d",
              got_out[LinkReq], got_out[LinkRsp], got_out[LinkDat], got_snp, got_comp, got_wb,
