@@ -11,7 +11,7 @@ CYCLES  ?= 100000
 RTL_eb     := gl_eb.sv
 RTL_fifo   := gl_fifo.sv
 RTL_credit := gl_credit_tx.sv gl_credit_rx.sv
-RTL_mshr   := gl_pkg.sv gl_mshr_alloc.sv gl_mshr_answer.sv gl_mshr_fill.sv gl_mshr.sv
+RTL_mshr   := gl_pkg.sv gl_mshr_alloc.sv gl_mshr_answer.sv gl_mshr_fill.sv gl_mshr_entry.sv gl_mshr.sv
 HARNESS_mshr := gl_formal_mshr.sv
 HARNESS_eb     := gl_formal_order.sv gl_formal_eb.sv
 HARNESS_fifo   := gl_formal_order.sv gl_formal_fifo.sv

@@ -65,7 +65,6 @@ module gl_formal_mshr
   logic                                   req_stop;
   logic                                   ack_stop;
   logic                                   inst_stop;
-  logic                                   err_clear;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPipes; p++) begin
@@ -90,7 +89,6 @@ module gl_formal_mshr
     req_stop   = stim_i[AtStop+NumPipes];
     ack_stop   = stim_i[AtStop+NumPipes+1];
     inst_stop  = stim_i[AtStop+NumPipes+2];
-    err_clear  = stim_i[0];
   end
 
   // UNIT UNDER PROOF
@@ -134,6 +132,7 @@ module gl_formal_mshr
   logic                                          err_fill;
   logic             [   LineW-1:0]               err_fill_line;
   logic                                          err_proto;
+  logic             [   NumFb-1:0][   UtagW-1:0] fb_utag;
 
   gl_mshr #(
     .Cfg(Cfg)
@@ -175,6 +174,7 @@ module gl_formal_mshr
     .fb_line_o          (fb_line),
     .fb_state_o         (fb_state),
     .fb_data_o          (fb_data),
+    .fb_utag_o          (fb_utag),
     .fb_snoop_i         (fb_snoop),
     .fb_snoop_index_i   (fb_snoop_index),
     .fb_snoop_state_i   (fb_snoop_state),
@@ -190,8 +190,7 @@ module gl_formal_mshr
     .busy_o             (busy),
     .err_fill_o         (err_fill),
     .err_fill_line_o    (err_fill_line),
-    .err_proto_o        (err_proto),
-    .err_clear_i        (err_clear)
+    .err_proto_o        (err_proto)
   );
 
   // HOME
@@ -394,7 +393,7 @@ module gl_formal_mshr
   localparam int unsigned FbIdxW = $clog2(NumFb);
   localparam int unsigned NumPick = NumFb + NumMshr;  // install and CompAck candidates
 
-  // Encodings of gl_mshr and gl_mshr_fill. Verilator cannot name an enum item
+  // Encodings of gl_mshr_entry and gl_mshr_fill. Verilator cannot name an enum item
   // through the hierarchy, so they are repeated here.
   localparam logic [2:0] MshrData = 3'd2;
   localparam logic [2:0] MshrComp = 3'd3;
@@ -411,43 +410,43 @@ module gl_formal_mshr
   logic [NumMshr-1:0] mshr_waits;
 
   always_comb begin
-    entry_bad = 32'(u_mshr.pend_used_q) > NumPend;
+    entry_bad = 32'(u_mshr.u_entry.pend_used_q) > NumPend;
     link_bad  = 1'b0;
     lock_bad  = 1'b0;
     home_bad  = 1'b0;
     for (int unsigned i = 0; i < NumMshr; i++) begin
       logic [FbIdxW-1:0] f;
-      f = u_mshr.mshr_fb_q[i];
-      if (3'(u_mshr.mshr_state_q[i]) > MshrLast) entry_bad = 1'b1;
-      mshr_waits[i] = 3'(u_mshr.mshr_state_q[i]) == MshrData ||
-          3'(u_mshr.mshr_state_q[i]) == MshrComp;
-      if (3'(u_mshr.mshr_state_q[i]) == MshrData && u_mshr.mshr_miss_q[i].upgrade) entry_bad = 1'b1;
-      if (3'(u_mshr.mshr_state_q[i]) == MshrComp && !u_mshr.mshr_miss_q[i].upgrade)
+      f = u_mshr.u_entry.fb_q[i];
+      if (3'(u_mshr.u_entry.state_q[i]) > MshrLast) entry_bad = 1'b1;
+      mshr_waits[i] = 3'(u_mshr.u_entry.state_q[i]) == MshrData ||
+          3'(u_mshr.u_entry.state_q[i]) == MshrComp;
+      if (3'(u_mshr.u_entry.state_q[i]) == MshrData && u_mshr.u_entry.miss_q[i].upgrade) entry_bad = 1'b1;
+      if (3'(u_mshr.u_entry.state_q[i]) == MshrComp && !u_mshr.u_entry.miss_q[i].upgrade)
         entry_bad = 1'b1;
-      if (u_mshr.mshr_has_fb_q[i]) begin
-        if (3'(u_mshr.mshr_state_q[i]) != MshrData ||
+      if (u_mshr.u_entry.has_fb_q[i]) begin
+        if (3'(u_mshr.u_entry.state_q[i]) != MshrData ||
             3'(u_mshr.u_fill.st_q[f]) != FillOpen ||
             u_mshr.u_fill.txn_q[f] != IdxW'(i) ||
-            u_mshr.u_fill.line_q[f] != u_mshr.mshr_miss_q[i].line ||
-            u_mshr.mshr_beat_q[i] == '0 || u_mshr.mshr_beat_q[i] == '1)
+            u_mshr.u_fill.line_q[f] != u_mshr.u_entry.miss_q[i].line ||
+            u_mshr.u_entry.beat_q[i] == '0 || u_mshr.u_entry.beat_q[i] == '1)
           link_bad = 1'b1;
-      end else if (u_mshr.mshr_beat_q[i] != '0) begin
+      end else if (u_mshr.u_entry.beat_q[i] != '0) begin
         link_bad = 1'b1;
       end
       if (home_open_q[i] != mshr_waits[i]) home_bad = 1'b1;
-      if (home_open_q[i] && home_beat_q[i] != u_mshr.mshr_beat_q[i]) home_bad = 1'b1;
+      if (home_open_q[i] && home_beat_q[i] != u_mshr.u_entry.beat_q[i]) home_bad = 1'b1;
       if (home_open_q[i] && home_beat_q[i] != '0 &&
           home_beat_q[i] != (NumBeats'(1) << home_crit_q[i]))
         home_bad = 1'b1;
-      if (u_mshr.mshr_has_fb_q[i] != (home_mid_q && home_mid_index_q == IdxW'(i))) home_bad = 1'b1;
-      if (inst_upgrade_q[i] != (3'(u_mshr.mshr_state_q[i]) == MshrInst)) home_bad = 1'b1;
+      if (u_mshr.u_entry.has_fb_q[i] != (home_mid_q && home_mid_index_q == IdxW'(i))) home_bad = 1'b1;
+      if (inst_upgrade_q[i] != (3'(u_mshr.u_entry.state_q[i]) == MshrInst)) home_bad = 1'b1;
     end
     for (int unsigned f = 0; f < NumFb; f++) begin
       logic [IdxW-1:0] owner;
       owner = u_mshr.u_fill.txn_q[f];
       if (3'(u_mshr.u_fill.st_q[f]) > FillLast) entry_bad = 1'b1;
       if (3'(u_mshr.u_fill.st_q[f]) == FillOpen &&
-          !(u_mshr.mshr_has_fb_q[owner] && u_mshr.mshr_fb_q[owner] == FbIdxW'(f)))
+          !(u_mshr.u_entry.has_fb_q[owner] && u_mshr.u_entry.fb_q[owner] == FbIdxW'(f)))
         link_bad = 1'b1;
       if (inst_fill_q[f] != (3'(u_mshr.u_fill.st_q[f]) == FillInst)) home_bad = 1'b1;
     end

@@ -11,7 +11,7 @@ timeout 570
 smtbmc yices
 
 [script]
-read_slang -D FORMAL gl_pkg.sv gl_mshr_alloc.sv gl_mshr_answer.sv gl_mshr_fill.sv gl_mshr.sv gl_formal_source.sv gl_formal_mshr.sv --top gl_formal_mshr
+read_slang -D FORMAL gl_pkg.sv gl_mshr_alloc.sv gl_mshr_answer.sv gl_mshr_fill.sv gl_mshr_entry.sv gl_mshr.sv gl_formal_source.sv gl_formal_mshr.sv --top gl_formal_mshr
 prep -flatten -top gl_formal_mshr
 
 [files]
@@ -19,6 +19,7 @@ prep -flatten -top gl_formal_mshr
 ../rtl/gl_mshr_alloc.sv
 ../rtl/gl_mshr_answer.sv
 ../rtl/gl_mshr_fill.sv
+../rtl/gl_mshr_entry.sv
 ../rtl/gl_mshr.sv
 gl_formal_source.sv
 gl_formal_mshr.sv

@@ -351,6 +351,7 @@ module gl_ld_pipe
   always_comb begin
     miss_req_o            = '0;
     miss_req_o.line       = {pa_head.ppn, s2_set};
+    miss_req_o.utag       = utag_hash(s2_req_q.vpn);
     miss_req_o.tgt.kind   = TgtLoad;
     miss_req_o.tgt.pipe   = 1'(PipeIndex);
     miss_req_o.tgt.id     = s2_req_q.id;

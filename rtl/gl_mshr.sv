@@ -73,6 +73,7 @@ module gl_mshr
   output logic      [NumFb-1:0][   LineW-1:0] fb_line_o,
   output gl_moesi_e [NumFb-1:0]               fb_state_o,
   output logic      [NumFb-1:0][LineBits-1:0] fb_data_o,
+  output logic      [NumFb-1:0][   UtagW-1:0] fb_utag_o,
   input  logic                                fb_snoop_i,
   input  logic      [MshrW-1:0]               fb_snoop_index_i,
   input  gl_moesi_e                           fb_snoop_state_i,
@@ -94,8 +95,7 @@ module gl_mshr
   output logic             busy_o,
   output logic             err_fill_o,
   output logic [LineW-1:0] err_fill_line_o,
-  output logic             err_proto_o,
-  input  logic             err_clear_i
+  output logic             err_proto_o
 );
 
   localparam int unsigned NumReq = NumPipes + 1;
@@ -107,41 +107,12 @@ module gl_mshr
   localparam int unsigned PendIdxW = $clog2(NumPend);
   localparam int unsigned PendCntW = $clog2(NumPend + 1);
   localparam int unsigned FbIdxW = $clog2(NumFb);
-  localparam int unsigned StIdxW = $clog2(NumSt);
   localparam int unsigned NumHand = NumFb + NumMshr;  // install and CompAck candidates
   localparam int unsigned PickW = NumHand;
   localparam int unsigned PickIdxW = $clog2(PickW);
   localparam logic [PickW-1:0] PickOne = 1;
 
-  typedef enum logic [2:0] {
-    MsFree  = 3'd0,
-    MsSend  = 3'd1,  // read or upgrade waits for REQ
-    MsData  = 3'd2,  // waits for CompData
-    MsComp  = 3'd3,  // upgrade waits for Comp
-    MsGrant = 3'd4,  // upgrade granted, install not yet taken
-    MsInst  = 3'd5,  // upgrade install in the state pipe
-    MsAck   = 3'd6   // upgrade written, CompAck not yet sent
-  } mshr_state_e;
-
-  typedef struct packed {
-    gl_tgt_t [NumTgt-1:0] tgt;
-    logic [NumTgt-1:0]    dead;
-    logic [CntW-1:0]      count;
-  } tgt_list_t;
-
-  typedef struct packed {
-    logic [LineW-1:0] line;
-    gl_req_op_e       op;
-    logic             upgrade;  // waits for Comp, loads must retry
-    tgt_list_t        list;
-  } miss_t;
-
   // HELPERS
-  function automatic logic kill_hits(logic valid, gl_ld_kill_t kill, gl_tgt_kind_e kind,
-                                     logic [LdIdW-1:0] id);
-    return valid && kind == TgtLoad && ld_kill_covers(id, kill.id, kill.younger);
-  endfunction
-
   // bit k is set when any bit below k is, by a log-depth prefix OR
   function automatic logic [PickW-1:0] below_any(logic [PickW-1:0] vector);
     logic [PickW-1:0] below;
@@ -167,56 +138,39 @@ module gl_mshr
   endfunction
 
   // STATE
-  mshr_state_e [ NumMshr-1:0]               mshr_state_q;
-  mshr_state_e [ NumMshr-1:0]               mshr_state_d;
-  miss_t       [ NumMshr-1:0]               mshr_miss_q;
-  miss_t       [ NumMshr-1:0]               mshr_miss_d;
-  logic        [ NumMshr-1:0]               mshr_has_fb_q;
-  logic        [ NumMshr-1:0]               mshr_has_fb_d;
-  logic        [ NumMshr-1:0][  FbIdxW-1:0] mshr_fb_q;
-  logic        [ NumMshr-1:0][  FbIdxW-1:0] mshr_fb_d;
-  logic        [ NumMshr-1:0][NumBeats-1:0] mshr_beat_q;
-  logic        [ NumMshr-1:0][NumBeats-1:0] mshr_beat_d;
+  logic                                 req_lock_q;
+  logic       [    IdxW-1:0]            req_lock_index_q;
+  logic       [   PickW-1:0]            req_above_q;
+  logic                                 inst_lock_q;
+  logic       [PickIdxW-1:0]            inst_lock_index_q;
+  logic       [   PickW-1:0]            inst_above_q;
+  logic                                 ack_lock_q;
+  logic       [PickIdxW-1:0]            ack_lock_index_q;
+  logic       [   PickW-1:0]            ack_above_q;
 
-  miss_t       [ NumPend-1:0]               pend_q;
-  miss_t       [ NumPend-1:0]               pend_d;
-  logic        [PendIdxW-1:0]               pend_head_q;
-  logic        [PendIdxW-1:0]               pend_head_d;
-  logic        [PendCntW-1:0]               pend_used_q;
-  logic        [PendCntW-1:0]               pend_used_d;
-
-  logic                                     req_lock_q;
-  logic        [    IdxW-1:0]               req_lock_index_q;
-  logic        [   PickW-1:0]               req_above_q;
-  logic                                     inst_lock_q;
-  logic        [PickIdxW-1:0]               inst_lock_index_q;
-  logic        [   PickW-1:0]               inst_above_q;
-  logic                                     ack_lock_q;
-  logic        [PickIdxW-1:0]               ack_lock_index_q;
-  logic        [   PickW-1:0]               ack_above_q;
-
-  logic        [   NumSt-1:0]               st_wake_q;
-  logic        [   NumSt-1:0]               st_wake_d;
-  logic        [   NumSt-1:0]               st_wake_err_q;
-  logic        [   NumSt-1:0]               st_wake_err_d;
-  logic                                     amo_wake_q;
-  logic                                     amo_wake_d;
-  logic                                     amo_wake_err_q;
-  logic                                     amo_wake_err_d;
-  logic                                     err_fill_q;
-  logic                                     err_fill_d;
-  logic        [   LineW-1:0]               err_fill_line_q;
-  logic        [   LineW-1:0]               err_fill_line_d;
-  logic                                     err_proto_q;
-  logic                                     err_proto_d;
+  logic       [   NumSt-1:0]            st_wake_q;
+  logic       [   NumSt-1:0]            st_wake_d;
+  logic       [   NumSt-1:0]            st_wake_err_q;
+  logic       [   NumSt-1:0]            st_wake_err_d;
+  logic                                 amo_wake_q;
+  logic                                 amo_wake_d;
+  logic                                 amo_wake_err_q;
+  logic                                 amo_wake_err_d;
+  logic                                 err_fill_q;
+  logic                                 err_fill_d;
+  logic       [   LineW-1:0]            err_fill_line_q;
+  logic       [   LineW-1:0]            err_fill_line_d;
+  logic                                 err_proto_q;
+  logic                                 err_proto_d;
 
   // REQUESTS
-  logic        [  NumReq-1:0]               req_valid;
-  logic        [  NumReq-1:0][   LineW-1:0] req_line;
-  logic        [  NumReq-1:0]               req_load;
-  gl_req_op_e  [  NumReq-1:0]               req_op;
-  logic        [  NumReq-1:0]               req_upgrade;
-  gl_tgt_t     [  NumReq-1:0]               req_tgt;
+  logic       [  NumReq-1:0]            req_valid;
+  logic       [  NumReq-1:0][LineW-1:0] req_line;
+  logic       [  NumReq-1:0]            req_upgrade;
+  logic       [  NumReq-1:0][UtagW-1:0] req_utag;
+  logic       [  NumReq-1:0]            req_load;
+  gl_req_op_e [  NumReq-1:0]            req_op;
+  gl_tgt_t    [  NumReq-1:0]            req_tgt;
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
@@ -232,6 +186,7 @@ module gl_mshr
       end
       req_line[r]    = miss.line;
       req_upgrade[r] = miss.upgrade;
+      req_utag[r]    = miss.utag;
       req_tgt[r]     = miss.tgt;
       if (r < NumPipes) req_tgt[r].pipe = r[0];
       if (miss.upgrade) req_op[r] = ReqUpgrade;
@@ -241,73 +196,55 @@ module gl_mshr
   end
 
   // ENTRY STATUS
-  logic      [ NumMshr-1:0]            mshr_free;
-  logic      [ NumMshr-1:0]            mshr_busy;
-  logic      [ NumMshr-1:0]            mshr_open;
-  logic      [ NumMshr-1:0]            mshr_upgrade;
-  logic      [ NumMshr-1:0][LineW-1:0] mshr_line;
-  logic      [ NumMshr-1:0][ CntW-1:0] mshr_count;
-  logic      [ NumPend-1:0]            pend_valid;
-  logic      [ NumPend-1:0]            pend_upgrade;
-  logic      [ NumPend-1:0][LineW-1:0] pend_line;
-  logic      [ NumPend-1:0][ CntW-1:0] pend_count;
-  logic      [PendIdxW-1:0]            pend_tail;
-  logic      [   NumFb-1:0]            fb_free;
-  logic      [   NumFb-1:0]            fb_seen;  // open, full or installing
-  logic      [   NumFb-1:0]            fb_open;
-  logic      [   NumFb-1:0]            fb_full;
-  logic      [   NumFb-1:0]            fb_ack;
-  logic      [   NumFb-1:0][ IdxW-1:0] fb_txn;
-  logic      [   NumFb-1:0][ CntW-1:0] fb_count;
-  gl_moesi_e [   NumFb-1:0]            fb_inst_grant;
-  logic      [  FbIdxW-1:0]            fb_alloc_index;
-  logic                                fill_failed;
-  logic      [   NumSt-1:0]            fill_wake;
-  logic      [   NumSt-1:0]            fill_wake_err;
-  logic                                fill_amo_wake;
-  logic                                fill_amo_wake_err;
-
-
-  always_comb begin
-    for (int unsigned i = 0; i < NumMshr; i++) begin
-      mshr_free[i] = mshr_state_q[i] == MsFree;
-      mshr_busy[i] = !mshr_free[i];
-      mshr_open[i]    = mshr_state_q[i] == MsSend || mshr_state_q[i] == MsComp ||
-          (mshr_state_q[i] == MsData && !mshr_has_fb_q[i]);
-      mshr_upgrade[i] = mshr_busy[i] && mshr_miss_q[i].upgrade;
-      mshr_line[i] = mshr_miss_q[i].line;
-      mshr_count[i] = mshr_miss_q[i].list.count;
-    end
-
-    for (int unsigned q = 0; q < NumPend; q++) begin
-      logic [PendIdxW:0] age;
-      age = (PendIdxW + 1)'(q) + (PendIdxW + 1)'(NumPend) - (PendIdxW + 1)'(pend_head_q);
-      if (age >= (PendIdxW + 1)'(NumPend)) age = age - (PendIdxW + 1)'(NumPend);
-      pend_valid[q]   = age < pend_used_q;
-      pend_upgrade[q] = pend_q[q].upgrade;
-      pend_line[q]    = pend_q[q].line;
-      pend_count[q]   = pend_q[q].list.count;
-    end
-    begin
-      logic [PendIdxW:0] tail;
-      tail = (PendIdxW + 1)'(pend_head_q) + pend_used_q;
-      if (tail >= (PendIdxW + 1)'(NumPend)) tail = tail - (PendIdxW + 1)'(NumPend);
-      pend_tail = PendIdxW'(tail);
-    end
-  end
+  logic         [ NumMshr-1:0]               mshr_free;
+  logic         [ NumMshr-1:0]               mshr_busy;
+  logic         [ NumMshr-1:0]               mshr_open;
+  logic         [ NumMshr-1:0]               mshr_upgrade;
+  logic         [ NumMshr-1:0]               mshr_sending;
+  logic         [ NumMshr-1:0]               mshr_wait_data;
+  logic         [ NumMshr-1:0]               mshr_wait_comp;
+  logic         [ NumMshr-1:0]               mshr_granted;
+  logic         [ NumMshr-1:0]               mshr_acking;
+  logic         [ NumMshr-1:0]               mshr_has_fb;
+  logic         [ NumMshr-1:0][  FbIdxW-1:0] mshr_fb;
+  logic         [ NumMshr-1:0][NumBeats-1:0] mshr_beat;
+  logic         [ NumMshr-1:0][   LineW-1:0] mshr_line;
+  gl_req_op_e   [ NumMshr-1:0]               mshr_op;
+  logic         [ NumMshr-1:0]               mshr_crit_beat;
+  logic         [ NumMshr-1:0][    CntW-1:0] mshr_count;
+  logic         [ NumPend-1:0]               pend_valid;
+  logic         [ NumPend-1:0]               pend_upgrade;
+  logic         [ NumPend-1:0][   LineW-1:0] pend_line;
+  logic         [ NumPend-1:0][    CntW-1:0] pend_count;
+  logic         [PendIdxW-1:0]               pend_tail;
+  logic         [PendCntW-1:0]               pend_used;
+  logic                                      pend_claim;
+  logic         [   NumFb-1:0]               fb_free;
+  logic         [   NumFb-1:0]               fb_seen;  // open, full or installing
+  logic         [   NumFb-1:0]               fb_open;
+  logic         [   NumFb-1:0]               fb_full;
+  logic         [   NumFb-1:0]               fb_ack;
+  logic         [   NumFb-1:0][    IdxW-1:0] fb_txn;
+  logic         [   NumFb-1:0][    CntW-1:0] fb_count;
+  gl_moesi_e    [   NumFb-1:0]               fb_inst_grant;
+  logic         [  FbIdxW-1:0]               fb_alloc_index;
+  logic                                      fill_failed;
+  logic         [   NumSt-1:0]               fill_wake;
+  logic         [   NumSt-1:0]               fill_wake_err;
+  logic                                      fill_amo_wake;
+  logic                                      fill_amo_wake_err;
+  logic         [   NumSt-1:0]               upgrade_wake;
+  logic                                      upgrade_amo_wake;
 
   // ALLOCATION
-  gl_miss_res_e [NumReq-1:0]            alloc_res;
-  logic         [NumReq-1:0]            to_mshr;
-  logic         [NumReq-1:0]            to_pend;
-  logic         [NumReq-1:0]            to_fb;
-  logic         [NumReq-1:0][ IdxW-1:0] to_index;
-  logic         [NumReq-1:0][SlotW-1:0] to_slot;
-  logic         [NumReq-1:0]            to_fresh;
-  logic         [  IdxW-1:0]            claim_index;
-  logic                                 pend_claim;
-
-  assign pend_claim = pend_used_q != '0 && |mshr_free;
+  gl_miss_res_e [  NumReq-1:0]               alloc_res;
+  logic         [  NumReq-1:0]               to_mshr;
+  logic         [  NumReq-1:0]               to_pend;
+  logic         [  NumReq-1:0]               to_fb;
+  logic         [  NumReq-1:0][    IdxW-1:0] to_index;
+  logic         [  NumReq-1:0][   SlotW-1:0] to_slot;
+  logic         [  NumReq-1:0]               to_fresh;
+  logic         [    IdxW-1:0]               claim_index;
 
   gl_mshr_alloc #(
     .Cfg(Cfg)
@@ -326,7 +263,7 @@ module gl_mshr
     .pend_line_i   (pend_line),
     .pend_count_i  (pend_count),
     .pend_tail_i   (pend_tail),
-    .pend_used_i   (pend_used_q),
+    .pend_used_i   (pend_used),
     .pend_claim_i  (pend_claim),
     .fb_valid_i    (fb_seen),
     .fb_open_i     (fb_open),
@@ -357,16 +294,16 @@ module gl_mshr
 
   always_comb begin
     req_cand = '0;
-    for (int unsigned i = 0; i < NumMshr; i++) req_cand[i] = mshr_state_q[i] == MsSend;
+    for (int unsigned i = 0; i < NumMshr; i++) req_cand[i] = mshr_sending[i];
     req_onehot = rr_pick(req_cand, req_above_q);
     req_index  = req_lock_q ? req_lock_index_q : IdxW'(index_of(req_onehot));
   end
 
   assign req_valid_o          = |req_cand;
-  assign req_flit_o.op        = mshr_miss_q[req_index].op;
+  assign req_flit_o.op        = mshr_op[req_index];
   assign req_flit_o.txn       = TxnW'(req_index);
-  assign req_flit_o.line      = mshr_miss_q[req_index].line;
-  assign req_flit_o.crit_beat = mshr_miss_q[req_index].list.tgt[0].offset[OffW-1];
+  assign req_flit_o.line      = mshr_line[req_index];
+  assign req_flit_o.crit_beat = mshr_crit_beat[req_index];
   assign req_fire             = req_valid_o && !req_stop_i;
 
   // DAT IN
@@ -383,11 +320,11 @@ module gl_mshr
     dat_index = dat_flit_i.txn[IdxW-1:0];
     dat_beat = dat_flit_i.beat;
     dat_expected = dat_flit_i.txn[TxnW-1:IdxW] == '0 && 32'(dat_index) < NumMshr &&
-        (mshr_state_q[dat_index] == MsData || mshr_state_q[dat_index] == MsComp) &&
-        !mshr_beat_q[dat_index][dat_beat];
-    dat_needs_fb = dat_expected && !mshr_has_fb_q[dat_index];
-    dat_last = dat_expected && mshr_beat_q[dat_index][!dat_beat];
-    dat_fb = dat_needs_fb ? fb_alloc_index : mshr_fb_q[dat_index];
+        (mshr_wait_data[dat_index] || mshr_wait_comp[dat_index]) &&
+        !mshr_beat[dat_index][dat_beat];
+    dat_needs_fb = dat_expected && !mshr_has_fb[dat_index];
+    dat_last = dat_expected && mshr_beat[dat_index][!dat_beat];
+    dat_fb = dat_needs_fb ? fb_alloc_index : mshr_fb[dat_index];
   end
 
   // A first beat needs a free fill buffer line, and only a first beat is stopped for one;
@@ -406,7 +343,7 @@ module gl_mshr
     logic [IdxW-1:0] index;
     index = comp_flit_i.txn[IdxW-1:0];
     comp_take = comp_valid_i && comp_flit_i.op == RspComp && comp_flit_i.txn[TxnW-1:IdxW] == '0 &&
-        32'(index) < NumMshr && mshr_state_q[index] == MsComp && !mshr_has_fb_q[index];
+        32'(index) < NumMshr && mshr_wait_comp[index] && !mshr_has_fb[index];
     comp_bad = comp_valid_i && !comp_take;
   end
 
@@ -421,7 +358,7 @@ module gl_mshr
   always_comb begin
     inst_cand = '0;
     for (int unsigned f = 0; f < NumFb; f++) inst_cand[f] = fb_full[f];
-    for (int unsigned i = 0; i < NumMshr; i++) inst_cand[NumFb+i] = mshr_state_q[i] == MsGrant;
+    for (int unsigned i = 0; i < NumMshr; i++) inst_cand[NumFb+i] = mshr_granted[i];
     inst_onehot = rr_pick(inst_cand, inst_above_q);
     inst_sel    = inst_lock_q ? inst_lock_index_q : index_of(inst_onehot);
 
@@ -434,7 +371,7 @@ module gl_mshr
     end else begin
       inst_o.kind  = InstUpgrade;
       inst_o.index = MshrW'(32'(inst_sel) - NumFb);
-      inst_o.line  = mshr_miss_q[IdxW'(32'(inst_sel)-NumFb)].line;
+      inst_o.line  = mshr_line[IdxW'(32'(inst_sel)-NumFb)];
       inst_o.grant = MoesiM;
     end
   end
@@ -457,7 +394,7 @@ module gl_mshr
     ack_cand = '0;
     for (int unsigned f = 0; f < NumFb; f++) ack_cand[f] = fb_ack[f];
     if (!(|fb_ack) || ack_lock_q) begin
-      for (int unsigned i = 0; i < NumMshr; i++) ack_cand[NumFb+i] = mshr_state_q[i] == MsAck;
+      for (int unsigned i = 0; i < NumMshr; i++) ack_cand[NumFb+i] = mshr_acking[i];
     end
     ack_onehot       = rr_pick(ack_cand, ack_above_q);
     ack_sel          = ack_lock_q ? ack_lock_index_q : index_of(ack_onehot);
@@ -473,189 +410,96 @@ module gl_mshr
   assign ack_fire      = ack_valid_o && !ack_stop_i;
   assign ack_fire_fill = ack_fire && 32'(ack_sel) < NumFb;
 
-  // FREES AND QUEUE HEAD
-  logic            fill_free;  // last beat frees the MSHR
+  // UPGRADE HAND-OFFS
+  logic            inst_fire_upgrade;
+  logic [IdxW-1:0] inst_upgrade_index;
+  logic            inst_done_upgrade;
+  logic [IdxW-1:0] inst_done_upgrade_index;
   logic            ack_free;  // upgrade CompAck frees the MSHR
   logic [IdxW-1:0] ack_free_index;
-  logic            head_move;
-  logic [IdxW-1:0] head_index;
 
-  always_comb begin
-    fill_free      = dat_take && dat_last;
-    ack_free       = ack_fire && 32'(ack_sel) >= NumFb;
-    ack_free_index = IdxW'(32'(ack_sel) - NumFb);
-    head_move      = pend_used_q != '0 && (pend_claim || fill_free || ack_free);
-    if (pend_claim) head_index = claim_index;
-    else if (fill_free) head_index = dat_index;
-    else head_index = ack_free_index;
-  end
+  assign inst_fire_upgrade = inst_fire && 32'(inst_sel) >= NumFb;
+  assign inst_upgrade_index = IdxW'(32'(inst_sel) - NumFb);
+  assign inst_done_upgrade_index = inst_done_index_i[IdxW-1:0];
+  assign ack_free = ack_fire && 32'(ack_sel) >= NumFb;
+  assign ack_free_index = IdxW'(32'(ack_sel) - NumFb);
+  assign inst_done_upgrade = inst_done_i && inst_done_kind_i == InstUpgrade &&
+      32'(inst_done_index_i) < NumMshr;
 
-  // PENDING-MISS QUEUE
-  always_comb begin
-    logic [PendCntW-1:0] num_new;
-    logic [PendIdxW-1:0] slot;
-    pend_d  = pend_q;
-    num_new = '0;
-    slot    = '0;
-    for (int unsigned q = 0; q < NumPend; q++) begin
-      for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (kill_hits(
-                ld_kill_valid_i, ld_kill_i, pend_q[q].list.tgt[t].kind, pend_q[q].list.tgt[t].id
-            ))
-          pend_d[q].list.dead[t] = 1'b1;
-      end
-    end
+  // MSHRS AND PENDING-MISS QUEUE
+  logic    [  LineW-1:0] beat_line;
+  logic    [  UtagW-1:0] beat_utag;
+  gl_tgt_t [ NumTgt-1:0] beat_tgt;
+  logic    [ NumTgt-1:0] beat_dead;
+  logic    [   CntW-1:0] beat_count;
 
-    for (int unsigned r = 0; r < NumReq; r++) begin
-      if (to_pend[r]) begin
-        slot = PendIdxW'(to_index[r]);
-        if (to_fresh[r]) begin
-          pend_d[slot].line      = req_line[r];
-          pend_d[slot].op        = req_op[r];
-          pend_d[slot].upgrade   = req_upgrade[r];
-          pend_d[slot].list.dead = '0;
-          num_new                = num_new + 1'b1;
-        end
-        pend_d[slot].list.tgt[to_slot[r]] = req_tgt[r];
-        pend_d[slot].list.dead[to_slot[r]] =
-            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt[r].kind, req_tgt[r].id);
-        pend_d[slot].list.count = CntW'(to_slot[r]) + 1'b1;
-      end
-    end
-
-    pend_used_d = pend_used_q + num_new - PendCntW'(head_move);
-    pend_head_d = pend_head_q;
-    if (head_move) begin
-      if (32'(pend_head_q) == NumPend - 1) pend_head_d = '0;
-      else pend_head_d = pend_head_q + 1'b1;
-    end
-  end
-
-  // QUEUE HEAD TAKING AN MSHR
-  // The head is copied from its register with this cycle's kills and merges, so requests
-  // merging into it do not pass through the queue's own next state.
-  miss_t head_miss;
-
-  always_comb begin
-    head_miss = pend_q[pend_head_q];
-    for (int unsigned t = 0; t < NumTgt; t++) begin
-      if (kill_hits(
-              ld_kill_valid_i, ld_kill_i, head_miss.list.tgt[t].kind, head_miss.list.tgt[t].id
-          ))
-        head_miss.list.dead[t] = 1'b1;
-    end
-    for (int unsigned r = 0; r < NumReq; r++) begin
-      if (to_pend[r] && PendIdxW'(to_index[r]) == pend_head_q) begin
-        head_miss.list.tgt[to_slot[r]] = req_tgt[r];
-        head_miss.list.dead[to_slot[r]] =
-            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt[r].kind, req_tgt[r].id);
-        head_miss.list.count = CntW'(to_slot[r]) + 1'b1;
-      end
-    end
-  end
-
-  // MSHRS
-  always_comb begin
-    mshr_state_d  = mshr_state_q;
-    mshr_miss_d   = mshr_miss_q;
-    mshr_has_fb_d = mshr_has_fb_q;
-    mshr_fb_d     = mshr_fb_q;
-    mshr_beat_d   = mshr_beat_q;
-
-    for (int unsigned i = 0; i < NumMshr; i++) begin
-      for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (kill_hits(
-                ld_kill_valid_i,
-                ld_kill_i,
-                mshr_miss_q[i].list.tgt[t].kind,
-                mshr_miss_q[i].list.tgt[t].id
-            ))
-          mshr_miss_d[i].list.dead[t] = 1'b1;
-      end
-
-      // A convert keeps the op of a request on REQ, because it must stay stable there;
-      // the home answers an Upgrade from a non-holder with CompData anyway.
-      if (upg_convert_i && 32'(upg_convert_index_i) == i) begin
-        if (mshr_state_q[i] == MsSend) begin
-          mshr_miss_d[i].upgrade = 1'b0;
-          if (!(req_valid_o && req_index == IdxW'(i))) mshr_miss_d[i].op = ReqReadUnique;
-        end else if (mshr_state_q[i] == MsComp) begin
-          mshr_miss_d[i].upgrade = 1'b0;
-          mshr_state_d[i]        = MsData;
-        end
-      end
-
-      if (req_fire && req_index == IdxW'(i))
-        mshr_state_d[i] = mshr_miss_d[i].upgrade ? MsComp : MsData;
-
-      // CompData for an upgrade converts it as well
-      if (dat_take && dat_index == IdxW'(i)) begin
-        mshr_miss_d[i].upgrade = 1'b0;
-        mshr_beat_d[i][dat_beat] = 1'b1;
-        mshr_has_fb_d[i] = 1'b1;
-        mshr_fb_d[i] = dat_fb;
-        mshr_state_d[i] = dat_last ? MsFree : MsData;
-      end
-
-      if (comp_take && comp_flit_i.txn[IdxW-1:0] == IdxW'(i)) mshr_state_d[i] = MsGrant;
-      if (inst_fire && 32'(inst_sel) == NumFb + i) mshr_state_d[i] = MsInst;
-      if (inst_done_i && inst_done_kind_i == InstUpgrade && 32'(inst_done_index_i) == i &&
-          mshr_state_q[i] == MsInst)
-        mshr_state_d[i] = MsAck;
-      if (ack_free && ack_free_index == IdxW'(i)) mshr_state_d[i] = MsFree;
-
-      if (head_move && head_index == IdxW'(i)) begin
-        mshr_state_d[i] = MsSend;
-        mshr_miss_d[i]  = head_miss;
-      end
-
-      for (int unsigned r = 0; r < NumReq; r++) begin
-        if (to_mshr[r] && to_index[r] == IdxW'(i)) begin
-          if (to_fresh[r]) begin
-            mshr_state_d[i]          = MsSend;
-            mshr_miss_d[i].line      = req_line[r];
-            mshr_miss_d[i].op        = req_op[r];
-            mshr_miss_d[i].upgrade   = req_upgrade[r];
-            mshr_miss_d[i].list.dead = '0;
-          end
-          mshr_miss_d[i].list.tgt[to_slot[r]] = req_tgt[r];
-          mshr_miss_d[i].list.dead[to_slot[r]] =
-              kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt[r].kind, req_tgt[r].id);
-          mshr_miss_d[i].list.count = CntW'(to_slot[r]) + 1'b1;
-        end
-      end
-
-      if (mshr_state_d[i] == MsFree || mshr_state_d[i] == MsSend) begin
-        mshr_has_fb_d[i] = 1'b0;
-        mshr_beat_d[i]   = '0;
-      end
-    end
-  end
-
-  // LIST HANDED TO THE FILL BUFFER
-  // A first beat never meets an allocation or a queue head in its own MSHR, so its list is
-  // built from the registered entry and this cycle's merges, off the allocation path.
-  gl_tgt_t [NumTgt-1:0] beat_tgt;
-  logic    [NumTgt-1:0] beat_dead;
-  logic    [  CntW-1:0] beat_count;
-
-  always_comb begin
-    beat_tgt   = mshr_miss_q[dat_index].list.tgt;
-    beat_dead  = mshr_miss_q[dat_index].list.dead;
-    beat_count = mshr_miss_q[dat_index].list.count;
-    for (int unsigned t = 0; t < NumTgt; t++) begin
-      if (kill_hits(ld_kill_valid_i, ld_kill_i, beat_tgt[t].kind, beat_tgt[t].id))
-        beat_dead[t] = 1'b1;
-    end
-    for (int unsigned r = 0; r < NumReq; r++) begin
-      if (to_mshr[r] && to_index[r] == dat_index) begin
-        beat_tgt[to_slot[r]] = req_tgt[r];
-        beat_dead[to_slot[r]] =
-            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt[r].kind, req_tgt[r].id);
-        beat_count = CntW'(to_slot[r]) + 1'b1;
-      end
-    end
-  end
+  gl_mshr_entry #(
+    .Cfg(Cfg)
+  ) u_entry (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .req_line_i         (req_line),
+    .req_upgrade_i      (req_upgrade),
+    .req_utag_i         (req_utag),
+    .req_op_i           (req_op),
+    .req_tgt_i          (req_tgt),
+    .to_mshr_i          (to_mshr),
+    .to_pend_i          (to_pend),
+    .to_index_i         (to_index),
+    .to_slot_i          (to_slot),
+    .to_fresh_i         (to_fresh),
+    .claim_index_i      (claim_index),
+    .ld_kill_valid_i    (ld_kill_valid_i),
+    .ld_kill_i          (ld_kill_i),
+    .req_valid_i        (req_valid_o),
+    .req_fire_i         (req_fire),
+    .req_index_i        (req_index),
+    .upg_convert_i      (upg_convert_i),
+    .upg_convert_index_i(upg_convert_index_i),
+    .dat_take_i         (dat_take),
+    .dat_index_i        (dat_index),
+    .dat_beat_i         (dat_beat),
+    .dat_last_i         (dat_last),
+    .dat_fb_i           (dat_fb),
+    .comp_take_i        (comp_take),
+    .comp_index_i       (comp_flit_i.txn[IdxW-1:0]),
+    .inst_fire_i        (inst_fire_upgrade),
+    .inst_index_i       (inst_upgrade_index),
+    .inst_done_i        (inst_done_upgrade),
+    .inst_done_index_i  (inst_done_upgrade_index),
+    .ack_free_i         (ack_free),
+    .ack_free_index_i   (ack_free_index),
+    .free_o             (mshr_free),
+    .busy_o             (mshr_busy),
+    .open_o             (mshr_open),
+    .upgrade_o          (mshr_upgrade),
+    .sending_o          (mshr_sending),
+    .wait_data_o        (mshr_wait_data),
+    .wait_comp_o        (mshr_wait_comp),
+    .granted_o          (mshr_granted),
+    .acking_o           (mshr_acking),
+    .has_fb_o           (mshr_has_fb),
+    .fb_o               (mshr_fb),
+    .beat_o             (mshr_beat),
+    .line_o             (mshr_line),
+    .op_o               (mshr_op),
+    .crit_beat_o        (mshr_crit_beat),
+    .count_o            (mshr_count),
+    .pend_valid_o       (pend_valid),
+    .pend_upgrade_o     (pend_upgrade),
+    .pend_line_o        (pend_line),
+    .pend_count_o       (pend_count),
+    .pend_tail_o        (pend_tail),
+    .pend_used_o        (pend_used),
+    .pend_claim_o       (pend_claim),
+    .beat_line_o        (beat_line),
+    .beat_utag_o        (beat_utag),
+    .beat_tgt_o         (beat_tgt),
+    .beat_dead_o        (beat_dead),
+    .beat_count_o       (beat_count),
+    .st_wake_o          (upgrade_wake),
+    .amo_wake_o         (upgrade_amo_wake)
+  );
 
   // FILL BUFFER
   gl_mshr_fill #(
@@ -668,7 +512,8 @@ module gl_mshr
     .beat_last_i      (dat_last),
     .beat_entry_i     (dat_fb),
     .beat_txn_i       (dat_index),
-    .beat_line_i      (mshr_miss_q[dat_index].line),
+    .beat_line_i      (beat_line),
+    .beat_utag_i      (beat_utag),
     .beat_tgt_i       (beat_tgt),
     .beat_dead_i      (beat_dead),
     .beat_count_i     (beat_count),
@@ -705,6 +550,7 @@ module gl_mshr
     .fb_line_o        (fb_line_o),
     .fb_state_o       (fb_state_o),
     .fb_data_o        (fb_data_o),
+    .fb_utag_o        (fb_utag_o),
     .fill_valid_o     (fill_valid_o),
     .fill_rsp_o       (fill_rsp_o),
     .fill_stop_i      (fill_stop_i),
@@ -718,50 +564,19 @@ module gl_mshr
   );
 
   // WAKES AND ERRORS
-  logic [IdxW-1:0] done_index;
-
-  assign done_index = inst_done_index_i[IdxW-1:0];
-
   always_comb begin
-    st_wake_d      = fill_wake;
-    st_wake_err_d  = fill_wake_err;
-    amo_wake_d     = fill_amo_wake;
-    amo_wake_err_d = fill_amo_wake_err;
-    if (inst_done_i && inst_done_kind_i == InstUpgrade && 32'(inst_done_index_i) < NumMshr &&
-        mshr_state_q[done_index] == MsInst) begin
-      for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (t < 32'(mshr_miss_q[done_index].list.count)) begin
-          if (mshr_miss_q[done_index].list.tgt[t].kind == TgtStore &&
-              32'(mshr_miss_q[done_index].list.tgt[t].id) < NumSt)
-            st_wake_d[mshr_miss_q[done_index].list.tgt[t].id[StIdxW-1:0]] = 1'b1;
-          if (mshr_miss_q[done_index].list.tgt[t].kind == TgtAmo) amo_wake_d = 1'b1;
-        end
-      end
-    end
-
-    err_fill_d      = err_fill_q;
-    err_fill_line_d = err_fill_line_q;
-    err_proto_d     = err_proto_q;
-    if (err_clear_i) begin
-      err_fill_d  = 1'b0;
-      err_proto_d = 1'b0;
-    end
-    if (fill_failed && !(err_fill_q && !err_clear_i)) begin
-      err_fill_d      = 1'b1;
-      err_fill_line_d = mshr_miss_q[dat_index].line;
-    end
-    if ((dat_fire && !dat_expected) || comp_bad) err_proto_d = 1'b1;
+    st_wake_d       = fill_wake | upgrade_wake;
+    st_wake_err_d   = fill_wake_err;
+    amo_wake_d      = fill_amo_wake || upgrade_amo_wake;
+    amo_wake_err_d  = fill_amo_wake_err;
+    err_fill_d      = fill_failed;
+    err_fill_line_d = fill_failed ? beat_line : err_fill_line_q;
+    err_proto_d     = (dat_fire && !dat_expected) || comp_bad;
   end
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned i = 0; i < NumMshr; i++) mshr_state_q[i] <= MsFree;
-      mshr_has_fb_q     <= '0;
-      mshr_beat_q       <= '0;
-      pend_head_q       <= '0;
-      pend_used_q       <= '0;
-      mshr_fb_q         <= '0;
       req_lock_q        <= 1'b0;
       req_lock_index_q  <= '0;
       req_above_q       <= '0;
@@ -779,12 +594,6 @@ module gl_mshr
       err_fill_line_q   <= '0;
       err_proto_q       <= 1'b0;
     end else begin
-      mshr_state_q     <= mshr_state_d;
-      mshr_has_fb_q    <= mshr_has_fb_d;
-      mshr_beat_q      <= mshr_beat_d;
-      pend_head_q      <= pend_head_d;
-      pend_used_q      <= pend_used_d;
-      mshr_fb_q        <= mshr_fb_d;
       req_lock_q       <= req_valid_o && req_stop_i;
       req_lock_index_q <= req_index;
       if (req_fire) req_above_q <= below_any(PickOne << req_index);
@@ -804,22 +613,11 @@ module gl_mshr
     end
   end
 
-  // Payload flops carry no reset: every use is qualified by a state that is reset.
-  always_ff @(posedge clk_i) begin
-    mshr_miss_q <= mshr_miss_d;
-    pend_q      <= pend_d;
-  end
-
   // VIEWS AND STATUS
-  always_comb begin
-    for (int unsigned i = 0; i < NumMshr; i++) begin
-      mshr_valid_o[i]   = mshr_busy[i];
-      mshr_line_o[i]    = mshr_miss_q[i].line;
-      mshr_upgrade_o[i] = mshr_upgrade[i];
-    end
-  end
-
-  assign busy_o          = (|mshr_busy) || pend_used_q != '0 || !(&fb_free) || (|fill_valid_o);
+  assign mshr_valid_o    = mshr_busy;
+  assign mshr_line_o     = mshr_line;
+  assign mshr_upgrade_o  = mshr_upgrade;
+  assign busy_o          = (|mshr_busy) || pend_used != '0 || !(&fb_free) || (|fill_valid_o);
   assign st_wake_o       = st_wake_q;
   assign st_wake_err_o   = st_wake_err_q;
   assign amo_wake_o      = amo_wake_q;
@@ -835,13 +633,10 @@ module gl_mshr
   default disable iff (!rst_ni);
 
   logic line_clash;
-  logic list_overflow;
 
   always_comb begin
-    line_clash    = 1'b0;
-    list_overflow = 1'b0;
+    line_clash = 1'b0;
     for (int unsigned i = 0; i < NumMshr; i++) begin
-      if (mshr_busy[i] && 32'(mshr_count[i]) > NumTgt) list_overflow = 1'b1;
       for (int unsigned j = i + 1; j < NumMshr; j++) begin
         if (mshr_busy[i] && mshr_busy[j] && mshr_line[i] == mshr_line[j]) line_clash = 1'b1;
       end
@@ -853,7 +648,6 @@ module gl_mshr
       end
     end
     for (int unsigned q = 0; q < NumPend; q++) begin
-      if (pend_valid[q] && 32'(pend_count[q]) > NumTgt) list_overflow = 1'b1;
       for (int unsigned k = q + 1; k < NumPend; k++) begin
         if (pend_valid[q] && pend_valid[k] && pend_line[q] == pend_line[k]) line_clash = 1'b1;
       end
@@ -868,15 +662,9 @@ module gl_mshr
     end
   end
 
-  // one holder per line, bounded lists and queue
+  // one holder per line
   a_line_unique :
   assert property (!line_clash);
-  a_list_bound :
-  assert property (!list_overflow);
-  a_pend_bound :
-  assert property (32'(pend_used_q) <= NumPend);
-  a_head_req_next :
-  assert property (head_move |=> req_valid_o);
 
   // one-hot picks
   a_req_onehot :
@@ -910,9 +698,7 @@ module gl_mshr
 
   // state pipe completes only what it was given, fills are checked in the fill buffer
   a_inst_done_known :
-  assert property (inst_done_i |-> inst_done_fill ||
-      (inst_done_kind_i == InstUpgrade && 32'(inst_done_index_i) < NumMshr &&
-       mshr_state_q[inst_done_index_i[IdxW-1:0]] == MsInst));
+  assert property (inst_done_i |-> inst_done_fill || inst_done_upgrade);
 
   // Unexpected fabric flits are dropped and flagged; error-injection tests define
   // GL_MSHR_NO_PROTO_ASSERT so that the flag can be checked instead.

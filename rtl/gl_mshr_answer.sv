@@ -67,8 +67,9 @@ module gl_mshr_answer
 
   // OUTPUT REGISTER
   // A kill removes a waiting answer: the anti-token meets the token in this register.
-  assign killed = valid_q && ld_kill_valid_i
-                  && ld_kill_covers(rsp_q.id, ld_kill_i.id, ld_kill_i.younger);
+  assign killed = valid_q && ld_kill_valid_i && ld_kill_covers(
+      rsp_q.id, ld_kill_i.id, ld_kill_i.younger
+  );
   assign load = !valid_q || !fill_stop_i || killed;
 
   // The picked target and its entry are selected first by AND-OR, then one word is read

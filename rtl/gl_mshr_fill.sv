@@ -23,6 +23,7 @@ module gl_mshr_fill
   input  logic      [FbIdxW-1:0] beat_entry_i,
   input  logic      [  IdxW-1:0] beat_txn_i,
   input  logic      [ LineW-1:0] beat_line_i,
+  input  logic      [ UtagW-1:0] beat_utag_i,
   input  gl_tgt_t   [NumTgt-1:0] beat_tgt_i,     // handed over by the MSHR
   input  logic      [NumTgt-1:0] beat_dead_i,
   input  logic      [  CntW-1:0] beat_count_i,
@@ -69,6 +70,7 @@ module gl_mshr_fill
   output logic      [NumFb-1:0][   LineW-1:0] fb_line_o,
   output gl_moesi_e [NumFb-1:0]               fb_state_o,
   output logic      [NumFb-1:0][LineBits-1:0] fb_data_o,
+  output logic      [NumFb-1:0][   UtagW-1:0] fb_utag_o,
 
   // FILL ANSWERS
   output logic         [NumPipes-1:0] fill_valid_o,
@@ -108,6 +110,8 @@ module gl_mshr_fill
   fb_state_e [NumFb-1:0]               st_d;
   logic      [NumFb-1:0][   LineW-1:0] line_q;
   logic      [NumFb-1:0][   LineW-1:0] line_d;
+  logic      [NumFb-1:0][   UtagW-1:0] utag_q;
+  logic      [NumFb-1:0][   UtagW-1:0] utag_d;
   logic      [NumFb-1:0][LineBits-1:0] data_q;
   logic      [NumFb-1:0][LineBits-1:0] data_d;
   gl_moesi_e [NumFb-1:0]               grant_q;  // lowered by snoops
@@ -152,6 +156,7 @@ module gl_mshr_fill
       fb_line_o[f]    = line_q[f];
       fb_state_o[f]   = grant_q[f];
       fb_data_o[f]    = data_q[f];
+      fb_utag_o[f]    = utag_q[f];
       inst_grant_o[f] = inst_grant_q[f];
       ack_o[f]        = ack_q[f];
       txn_o[f]        = txn_q[f];
@@ -221,6 +226,7 @@ module gl_mshr_fill
     entry        = '0;
     st_d         = st_q;
     line_d       = line_q;
+    utag_d       = utag_q;
     data_d       = data_q;
     grant_d      = grant_q;
     inst_grant_d = inst_grant_q;
@@ -250,6 +256,7 @@ module gl_mshr_fill
       if (beat_first_i) begin
         st_d[beat_entry_i]    = FbOpen;
         line_d[beat_entry_i]  = beat_line_i;
+        utag_d[beat_entry_i]  = beat_utag_i;
         tgt_d[beat_entry_i]   = beat_tgt_i;
         dead_d[beat_entry_i]  = beat_dead_i;
         count_d[beat_entry_i] = beat_count_i;
@@ -364,6 +371,7 @@ module gl_mshr_fill
   // Payload flops carry no reset: every use is qualified by a state that is reset.
   always_ff @(posedge clk_i) begin
     line_q       <= line_d;
+    utag_q       <= utag_d;
     data_q       <= data_d;
     grant_q      <= grant_d;
     inst_grant_q <= inst_grant_d;

@@ -6,7 +6,7 @@ CFG     ?= large
 TEST    ?= random
 SEED    ?= 1
 CYCLES  ?= 20000
-RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_mshr_alloc.sv gl_mshr_answer.sv gl_mshr_fill.sv gl_mshr.sv)
+RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_mshr_alloc.sv gl_mshr_answer.sv gl_mshr_fill.sv gl_mshr_entry.sv gl_mshr.sv)
 TB      := gl_mshr_tb_pkg.sv gl_mshr_tb.sv
 DEFS_large :=
 DEFS_small := +define+GL_CFG_SMALL

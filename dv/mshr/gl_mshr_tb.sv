@@ -89,6 +89,10 @@ module gl_mshr_tb;
   logic             [   LineW-1:0]               err_fill_line;
   logic                                          err_proto;
   logic                                          err_clear;
+  logic             [   NumFb-1:0][   UtagW-1:0] fb_utag;
+  logic                                          err_fill_pulse;
+  logic             [   LineW-1:0]               err_fill_line_pulse;
+  logic                                          err_proto_pulse;
 
   gl_mshr #(
     .Cfg(Cfg)
@@ -133,6 +137,7 @@ module gl_mshr_tb;
     .fb_line_o          (fb_line),
     .fb_state_o         (fb_state),
     .fb_data_o          (fb_data),
+    .fb_utag_o          (fb_utag),
     .fb_snoop_i         (fb_snoop),
     .fb_snoop_index_i   (fb_snoop_index),
     .fb_snoop_state_i   (fb_snoop_state),
@@ -146,11 +151,33 @@ module gl_mshr_tb;
     .amo_wake_o         (amo_wake),
     .amo_wake_err_o     (amo_wake_err),
     .busy_o             (busy),
-    .err_fill_o         (err_fill),
-    .err_fill_line_o    (err_fill_line),
-    .err_proto_o        (err_proto),
-    .err_clear_i        (err_clear)
+    .err_fill_o         (err_fill_pulse),
+    .err_fill_line_o    (err_fill_line_pulse),
+    .err_proto_o        (err_proto_pulse)
   );
+
+  // STICKY ERRORS
+  // The unit pulses its errors, so the checks read sticky copies that err_clear
+  // clears, kept the way the register file keeps them.
+  logic             err_fill_held_q;
+  logic [LineW-1:0] err_fill_line_held_q;
+  logic             err_proto_held_q;
+
+  assign err_fill      = err_fill_held_q || err_fill_pulse;
+  assign err_fill_line = err_fill_held_q ? err_fill_line_held_q : err_fill_line_pulse;
+  assign err_proto     = err_proto_held_q || err_proto_pulse;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_fill_held_q      <= 1'b0;
+      err_fill_line_held_q <= '0;
+      err_proto_held_q     <= 1'b0;
+    end else begin
+      err_fill_held_q      <= err_fill && !err_clear;
+      err_fill_line_held_q <= err_fill_line;
+      err_proto_held_q     <= err_proto && !err_clear;
+    end
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
