@@ -9,8 +9,7 @@ module gl_coh_lookup
   localparam int unsigned NumVb = Cfg.NumVictBuf,
   localparam int unsigned PlruW = NumWays - 1,
   localparam int unsigned FbW = (NumFb > 1) ? $clog2(NumFb) : 1,
-  localparam int unsigned VbW = (NumVb > 1) ? $clog2(NumVb) : 1,
-  localparam int unsigned NumLocks = 4
+  localparam int unsigned VbW = (NumVb > 1) ? $clog2(NumVb) : 1
 ) (
   input logic [LineW-1:0] line_i,
 
@@ -27,6 +26,7 @@ module gl_coh_lookup
   input logic      [   NumFb-1:0]            fb_filling_i,    // its way is taken
   input logic      [   NumFb-1:0][ WayW-1:0] fb_way_i,
   input logic      [   NumVb-1:0]            vb_live_i,
+  input logic      [   NumVb-1:0]            vb_valid_i,      // stale lines too
   input logic      [   NumVb-1:0][LineW-1:0] vb_line_i,
   input logic      [ NumMshr-1:0]            mshr_valid_i,
   input logic      [ NumMshr-1:0][LineW-1:0] mshr_line_i,
@@ -48,6 +48,9 @@ module gl_coh_lookup
   output logic                    upg_hit_o,
   output logic      [  MshrW-1:0] upg_index_o,
   output logic                    locked_o,
+  output logic                    owe_hit_o,        // a way owes the line's data
+  output logic                    fb_held_o,        // in any granted state
+  output logic                    vb_held_o,        // stale or not
   output logic                    victim_found_o,
   output logic      [   WayW-1:0] victim_way_o,
   output logic      [NumWays-1:0] victim_allowed_o
@@ -144,6 +147,22 @@ module gl_coh_lookup
     end
     for (int unsigned m = 0; m < NumMshr; m++) begin
       if (upg_match[m]) upg_index_o = MshrW'(m);
+    end
+  end
+
+  // STORE CHECKS
+  always_comb begin
+    owe_hit_o = 1'b0;
+    fb_held_o = 1'b0;
+    vb_held_o = 1'b0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      owe_hit_o |= owing_row_i[w] && row_i[w] == tag;
+    end
+    for (int unsigned e = 0; e < NumFb; e++) begin
+      fb_held_o |= fb_valid_i[e] && fb_line_i[e] == line_i;
+    end
+    for (int unsigned v = 0; v < NumVb; v++) begin
+      vb_held_o |= vb_valid_i[v] && vb_line_i[v] == line_i;
     end
   end
 

@@ -5,8 +5,9 @@ OUT     ?= $(ROOT)/build/dv/coh
 CFG     ?= large
 TEST    ?= snoop_table
 SEED    ?= 1
-RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv gl_coh_lookup.sv \
-             gl_coh_track.sv gl_coh_notice.sv gl_coh_buf.sv gl_coh.sv)
+RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_coh_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv \
+             gl_coh_lookup.sv gl_coh_track.sv gl_coh_notice.sv gl_coh_buf.sv gl_coh_admit.sv \
+             gl_coh_decide.sv gl_coh_write.sv gl_coh.sv)
 TB      := gl_coh_tb.sv
 DEFS    := $(if $(filter small,$(CFG)),+define+GL_CFG_SMALL,)
 BIN     := $(OUT)/$(CFG)/Vgl_coh_tb

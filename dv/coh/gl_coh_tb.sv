@@ -12,7 +12,6 @@ module gl_coh_tb;
   localparam int unsigned NumVb = Cfg.NumVictBuf;
   localparam int unsigned NumMshr = Cfg.NumMshr;
   localparam int unsigned NumPipes = Cfg.NumLdPipes;
-  localparam int unsigned NumLocks = 4;
   localparam int unsigned PlruW = NumWays - 1;
   localparam int unsigned RowW = SetW + WayW;
   localparam int unsigned Levels = $clog2(NumWays);
@@ -24,85 +23,97 @@ module gl_coh_tb;
   always #5 clk = ~clk;
 
   // DUT SIGNALS
-  logic                                          snp_valid;
-  gl_snp_flit_t                                  snp;
-  logic                                          snp_stop;
-  logic                                          rsp_valid;
-  gl_rsp_out_flit_t                              rsp;
-  logic                                          rsp_stop;
-  logic                                          req_valid;
-  gl_req_flit_t                                  req;
-  logic                                          req_stop;
-  logic                                          coh_req_valid;
-  gl_req_flit_t                                  coh_req;
-  logic                                          coh_req_stop;
-  logic                         [CohReqCountW-1:0] coh_req_count;
-  logic                                          wb_valid;
-  gl_rsp_in_flit_t                               wb;
-  logic                                          wb_stop;
-  logic                                          dat_valid;
-  gl_dat_out_flit_t                              dat;
-  logic                                          dat_stop;
-  logic                                          inst_valid;
-  gl_install_t                                   inst;
-  logic                                          inst_stop;
-  logic                                          inst_done;
-  gl_inst_kind_e                                 inst_done_kind;
-  logic             [   MshrW-1:0]               inst_done_index;
-  logic             [   NumFb-1:0]               fb_valid;
-  logic             [   NumFb-1:0][   LineW-1:0] fb_line;
-  gl_moesi_e        [   NumFb-1:0]               fb_state;
-  logic             [   NumFb-1:0][LineBits-1:0] fb_data;
-  logic                                          fb_snoop;
-  logic             [   MshrW-1:0]               fb_snoop_index;
-  gl_moesi_e                                     fb_snoop_state;
-  logic             [ NumMshr-1:0]               mshr_valid;
-  logic             [ NumMshr-1:0][   LineW-1:0] mshr_line;
-  logic             [ NumMshr-1:0]               mshr_upgrade;
-  logic                                          upg_convert;
-  logic             [   MshrW-1:0]               upg_convert_index;
-  logic             [   NumVb-1:0]               vb_valid;
-  logic             [   NumVb-1:0][   LineW-1:0] vb_line;
-  logic                                          vb_busy;
-  logic                                          sh_rd;
-  logic             [    SetW-1:0]               sh_rd_set;
-  logic             [ NumWays-1:0][    TagW-1:0] sh_rd_row;
-  logic                                          row_wr;
-  logic             [    SetW-1:0]               row_wr_set;
-  logic             [ NumWays-1:0][    TagW-1:0] row_wr_row;
-  logic                                          state_wr;
-  logic             [    SetW-1:0]               state_wr_set;
-  logic             [    WayW-1:0]               state_wr_way;
-  gl_moesi_e                                     state_wr_state;
-  logic                                          state_wr_owing;
-  logic                                          utag_wr;
-  logic             [    SetW-1:0]               utag_wr_set;
-  logic             [    WayW-1:0]               utag_wr_way;
-  logic             [   UtagW-1:0]               utag_wr_hash;
-  logic                                          plru_fill;
-  logic             [    SetW-1:0]               plru_fill_set;
-  logic             [    WayW-1:0]               plru_fill_way;
-  logic             [    SetW-1:0]               plru_set;
-  logic             [   PlruW-1:0]               plru_bits;
-  logic             [    SetW-1:0]               coh_state_set;
-  gl_moesi_e        [ NumWays-1:0]               coh_state_row;
-  logic             [ NumWays-1:0]               coh_owing_row;
-  logic                                          bank_req;
-  logic                                          bank_write;
-  logic             [    RowW-1:0]               bank_row;
-  logic             [NumBanks-1:0][   WordW-1:0] bank_wdata;
-  logic                                          bank_gnt;
-  logic             [NumBanks-1:0][   WordW-1:0] bank_rdata;
-  logic             [NumLocks-1:0]               lock_valid;
-  logic             [NumLocks-1:0][   LineW-1:0] lock_line;
-  logic             [NumLocks-1:0][    WayW-1:0] lock_way;
-  logic                                          snp_wait;
-  logic                                          evn_valid;
-  gl_evn_t                                       evn;
-  logic                                          evn_stop;
-  logic                                          notice_mark;
-  logic             [NumPipes-1:0]               notice_clear;
-  logic                                          err_proto;
+  logic                                              snp_valid;
+  gl_snp_flit_t                                      snp;
+  logic                                              snp_stop;
+  logic                                              rsp_valid;
+  gl_rsp_out_flit_t                                  rsp;
+  logic                                              rsp_stop;
+  logic                                              req_valid;
+  gl_req_flit_t                                      req;
+  logic                                              req_stop;
+  logic                                              coh_req_valid;
+  gl_req_flit_t                                      coh_req;
+  logic                                              coh_req_stop;
+  logic             [CohReqCountW-1:0]               coh_req_count;
+  logic                                              wb_valid;
+  gl_rsp_in_flit_t                                   wb;
+  logic                                              wb_stop;
+  logic                                              dat_valid;
+  gl_dat_out_flit_t                                  dat;
+  logic                                              dat_stop;
+  logic                                              inst_valid;
+  gl_install_t                                       inst;
+  logic                                              inst_stop;
+  logic                                              inst_done;
+  gl_inst_kind_e                                     inst_done_kind;
+  logic             [       MshrW-1:0]               inst_done_index;
+  logic             [       NumFb-1:0]               fb_valid;
+  logic             [       NumFb-1:0][   LineW-1:0] fb_line;
+  gl_moesi_e        [       NumFb-1:0]               fb_state;
+  logic             [       NumFb-1:0][LineBits-1:0] fb_data;
+  logic                                              fb_snoop;
+  logic             [       MshrW-1:0]               fb_snoop_index;
+  gl_moesi_e                                         fb_snoop_state;
+  logic             [     NumMshr-1:0]               mshr_valid;
+  logic             [     NumMshr-1:0][   LineW-1:0] mshr_line;
+  logic             [     NumMshr-1:0]               mshr_upgrade;
+  logic                                              upg_convert;
+  logic             [       MshrW-1:0]               upg_convert_index;
+  logic             [       NumVb-1:0]               vb_valid;
+  logic             [       NumVb-1:0][   LineW-1:0] vb_line;
+  logic                                              vb_busy;
+  logic                                              sh_rd;
+  logic             [        SetW-1:0]               sh_rd_set;
+  logic             [     NumWays-1:0][    TagW-1:0] sh_rd_row;
+  logic                                              row_wr;
+  logic             [        SetW-1:0]               row_wr_set;
+  logic             [     NumWays-1:0][    TagW-1:0] row_wr_row;
+  logic                                              state_wr;
+  logic             [        SetW-1:0]               state_wr_set;
+  logic             [        WayW-1:0]               state_wr_way;
+  gl_moesi_e                                         state_wr_state;
+  logic                                              state_wr_owing;
+  logic                                              utag_wr;
+  logic             [        SetW-1:0]               utag_wr_set;
+  logic             [        WayW-1:0]               utag_wr_way;
+  logic             [       UtagW-1:0]               utag_wr_hash;
+  logic                                              plru_fill;
+  logic             [        SetW-1:0]               plru_fill_set;
+  logic             [        WayW-1:0]               plru_fill_way;
+  logic             [        SetW-1:0]               plru_set;
+  logic             [       PlruW-1:0]               plru_bits;
+  logic             [        SetW-1:0]               coh_state_set;
+  gl_moesi_e        [     NumWays-1:0]               coh_state_row;
+  logic             [     NumWays-1:0]               coh_owing_row;
+  logic                                              bank_req;
+  logic                                              bank_write;
+  logic             [        RowW-1:0]               bank_row;
+  logic             [    NumBanks-1:0][   WordW-1:0] bank_wdata;
+  logic                                              bank_gnt;
+  logic             [    NumBanks-1:0][   WordW-1:0] bank_rdata;
+  logic             [    NumLocks-1:0]               lock_valid;
+  logic             [    NumLocks-1:0][   LineW-1:0] lock_line;
+  logic             [    NumLocks-1:0][    WayW-1:0] lock_way;
+  logic                                              snp_wait;
+  logic                                              evn_valid;
+  gl_evn_t                                           evn;
+  logic                                              evn_stop;
+  logic                                              notice_mark;
+  logic             [    NumPipes-1:0]               notice_clear;
+  logic                                              err_proto;
+  logic                                              st_op_valid;
+  gl_st_op_t                                         st_op;
+  logic                                              st_op_stop;
+  logic                                              st_res_valid;
+  gl_st_res_t                                        st_res;
+  logic                                              perm_valid;
+  gl_miss_req_t                                      perm_req;
+  gl_miss_res_e                                      perm_res;
+  logic             [       NumFb-1:0][   UtagW-1:0] fb_utag;
+  logic             [    NumLocks-1:0]               dut_lock_valid;
+  logic             [    NumLocks-1:0][   LineW-1:0] dut_lock_line;
+  logic             [    NumLocks-1:0][    WayW-1:0] dut_lock_way;
 
   gl_coh #(
     .Cfg(Cfg)
@@ -175,16 +186,25 @@ module gl_coh_tb;
     .bank_wdata_o       (bank_wdata),
     .bank_gnt_i         (bank_gnt),
     .bank_rdata_i       (bank_rdata),
-    .lock_valid_i       (lock_valid),
-    .lock_line_i        (lock_line),
-    .lock_way_i         (lock_way),
+    .lock_valid_i       (dut_lock_valid),
+    .lock_line_i        (dut_lock_line),
+    .lock_way_i         (dut_lock_way),
     .snp_wait_o         (snp_wait),
     .evn_valid_o        (evn_valid),
     .evn_o              (evn),
     .evn_stop_i         (evn_stop),
     .notice_mark_o      (notice_mark),
     .notice_clear_i     (notice_clear),
-    .err_proto_o        (err_proto)
+    .err_proto_o        (err_proto),
+    .st_op_valid_i      (st_op_valid),
+    .st_op_i            (st_op),
+    .st_op_stop_o       (st_op_stop),
+    .st_res_valid_o     (st_res_valid),
+    .st_res_o           (st_res),
+    .perm_valid_o       (perm_valid),
+    .perm_req_o         (perm_req),
+    .perm_res_i         (perm_res),
+    .fb_utag_i          (fb_utag)
   );
 
   // the fabric port's Evict and writeback queue, which the state pipe fills
@@ -458,6 +478,7 @@ module gl_coh_tb;
     fb_line[e] = line;
     fb_state[e] = grant;
     fb_data[e] = rand_line_data();
+    fb_utag[e] = UtagW'($urandom);
     ref_loc[line] = LocCache;
     ref_state[line] = grant;
     ref_data[line] = fb_data[e];
@@ -547,7 +568,11 @@ module gl_coh_tb;
         automatic int unsigned id = rsp.id;
         rsp_seen++;
         if (rsp.op != RspSnpResp) fail("RSP out carries a CompAck");
-        else if (!exp_rsp.exists(id)) fail($sformatf("SnpResp for snoop %0d not expected", id));
+        else if (race_open.exists(id)) begin
+          race_state[id] = rsp.state;
+          race_flag[id]  = rsp.data;
+          race_open.delete(id);
+        end else if (!exp_rsp.exists(id)) fail($sformatf("SnpResp for snoop %0d not expected", id));
         else begin
           if (rsp.state != exp_rsp[id].state || rsp.data != exp_rsp[id].data) begin
             fail($sformatf(
@@ -617,7 +642,8 @@ module gl_coh_tb;
           dat_first.delete(key);
           if (dat.op == DatSnpData) begin
             snp_data_seen++;
-            if (!exp_snp_data.exists(dat.id))
+            if (race_ids.exists(dat.id)) race_data[dat.id] = line_data;
+            else if (!exp_snp_data.exists(dat.id))
               fail($sformatf("SnpData for snoop %0d not due", dat.id));
             else if (exp_snp_data[dat.id] != line_data)
               fail($sformatf("SnpData %0d is stale", dat.id));
@@ -661,6 +687,227 @@ module gl_coh_tb;
   assign notice_clear = '1;
 
   // ------------------------------------------------------------------------
+  // STORE BUFFER MODEL
+  // Ops from store buffer entries, the MSHR's answer to permission misses, and
+  // the lock and bank write that follow a grant.
+  gl_st_op_t st_op_queue[$];
+  logic [LineW-1:0] st_open[int unsigned];  // admitted ops by entry
+  gl_st_res_kind_e st_result[int unsigned];  // last result by entry
+  int unsigned st_result_way[int unsigned];
+  bit st_perm[int unsigned];  // permission miss of the open op
+  bit st_perm_upgrade[int unsigned];
+  gl_miss_res_e perm_answer;
+  int unsigned st_lock_cycles;  // from the grant to the landed write
+  logic [NumStLocks-1:0] sb_lock_valid;
+  logic [NumStLocks-1:0][LineW-1:0] sb_lock_line;
+  logic [NumStLocks-1:0][WayW-1:0] sb_lock_way;
+  longint unsigned sb_release[NumStLocks];
+  bit sb_busy[NumStLocks];
+  int unsigned st_grants;
+  int unsigned st_waits;
+  int unsigned st_retries;
+  int unsigned st_writes;
+  int unsigned utag_checks;
+
+  // snoops whose answer a test checks itself, because it races a store
+  bit race_ids[int unsigned];
+  bit race_open[int unsigned];
+  gl_moesi_e race_state[int unsigned];
+  bit race_flag[int unsigned];
+  logic [LineBits-1:0] race_data[int unsigned];
+  bit race_lines[line_t];  // the test checks their upgrade flag
+
+  assign st_op_valid = rst_n && st_op_queue.size() != 0;
+  assign st_op = st_op_queue.size() != 0 ? st_op_queue[0] : '0;
+  assign perm_res = perm_answer;
+
+  // the store buffer's locks take slots below the test's own
+  always_comb begin
+    dut_lock_valid = lock_valid;
+    dut_lock_line  = lock_line;
+    dut_lock_way   = lock_way;
+    for (int s = 0; s < NumStLocks; s++) begin
+      if (sb_lock_valid[s]) begin
+        dut_lock_valid[s] = 1'b1;
+        dut_lock_line[s]  = sb_lock_line[s];
+        dut_lock_way[s]   = sb_lock_way[s];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sb_lock_valid <= '0;
+      foreach (sb_busy[s]) sb_busy[s] = 0;
+    end else begin
+      // a granted write lands, then its lock drops
+      for (int s = 0; s < NumStLocks; s++) begin
+        if (sb_busy[s] && cyc >= sb_release[s]) begin
+          automatic logic [LineW-1:0] line = sb_lock_line[s];
+          automatic int unsigned set = line[SetW-1:0];
+          automatic int unsigned word = $urandom % NumBanks;
+          automatic logic [WordW-1:0] value = {$urandom, $urandom};
+          if (st_mem[set][sb_lock_way[s]] != MoesiM || tag_mem[set][sb_lock_way[s]] != line[LineW-1:SetW]) begin
+            fail($sformatf(
+                 "locked write of line %h lands in way %0d holding %h in %s",
+                 line,
+                 sb_lock_way[s],
+                 tag_mem[set][sb_lock_way[s]],
+                 st_mem[set][sb_lock_way[s]].name()
+                 ));
+          end
+          data_mem[{SetW'(set), sb_lock_way[s]}][word*WordW+:WordW] = value;
+          if (ref_data.exists(line)) ref_data[line][word*WordW+:WordW] = value;
+          sb_lock_valid[s] <= 1'b0;
+          sb_busy[s] = 0;
+          st_writes++;
+        end
+      end
+
+      // admission
+      if (st_op_valid && !st_op_stop) begin
+        automatic int unsigned entry = st_op.entry;
+        if (snp_wait)
+          fail($sformatf("store op for line %h admitted while a snoop waits", st_op.line));
+        if (st_open.exists(entry)) fail($sformatf("second op of entry %0d admitted", entry));
+        st_open[entry] = st_op.line;
+        void'(st_op_queue.pop_front());
+        if (verbose) $display("%0d store op entry %0d line %h", cyc, entry, st_op.line);
+      end
+
+      // permission miss, before the result it decides
+      if (perm_valid) begin
+        automatic int unsigned             entry = perm_req.tgt.id;
+        automatic logic        [LineW-1:0] line = perm_req.line;
+        automatic bit                      held = line_state(line) inside {MoesiS, MoesiO};
+        if (verbose)
+          $display(
+              "%0d permission miss entry %0d line %h upgrade %0d",
+              cyc,
+              entry,
+              line,
+              perm_req.upgrade
+          );
+        if (perm_req.tgt.kind != TgtStore) fail("permission miss whose target is not a store");
+        else if (!st_open.exists(entry) || st_open[entry] != line) begin
+          fail($sformatf("permission miss for line %h, entry %0d has no op on it", line, entry));
+        end
+        if (!perm_req.unique_req)
+          fail($sformatf("permission miss for %h without unique_req", line));
+        if (perm_req.upgrade != held && !race_lines.exists(line)) begin
+          fail($sformatf(
+               "permission miss for %h in %s with upgrade %0d",
+               line,
+               line_state(
+                   line
+               ).name(),
+               perm_req.upgrade
+               ));
+        end
+        if (perm_req.utag != utag_hash(line[21:6])) begin
+          fail($sformatf(
+               "permission miss for %h with micro-tag %h, expected %h",
+               line,
+               perm_req.utag,
+               utag_hash(
+                   line[21:6]
+               )
+               ));
+        end
+        st_perm[entry] = 1;
+        st_perm_upgrade[entry] = perm_req.upgrade;
+      end
+
+      // result
+      if (st_res_valid) begin
+        automatic int unsigned entry = st_res.entry;
+        if (verbose)
+          $display(
+              "%0d store result %s entry %0d way %0d", cyc, st_res.kind.name(), entry, st_res.way
+          );
+        if (!st_open.exists(entry)) begin
+          fail($sformatf("store result for entry %0d with no op admitted", entry));
+        end else begin
+          automatic logic [LineW-1:0] line = st_open[entry];
+          st_open.delete(entry);
+          st_result[entry] = st_res.kind;
+          st_result_way[entry] = st_res.way;
+          if (st_perm.exists(entry)) begin
+            automatic gl_st_res_kind_e want = perm_answer == MissRetry ? StRetry : StWait;
+            if (st_res.kind != want) begin
+              fail($sformatf(
+                   "entry %0d: %s after the MSHR answered %s",
+                   entry,
+                   st_res.kind.name(),
+                   perm_answer.name()
+                   ));
+            end
+            st_perm.delete(entry);
+          end else if (st_res.kind == StWait) begin
+            fail($sformatf("entry %0d: StWait with no permission miss", entry));
+          end
+          case (st_res.kind)
+            StGrant: begin
+              automatic int free_slot = -1;
+              st_grants++;
+              if (!(line_state(line) inside {MoesiE, MoesiM})) begin
+                fail($sformatf("StGrant for line %h in %s", line, line_state(line).name()));
+              end
+              if (way_of(line) != int'(st_res.way)) begin
+                fail($sformatf(
+                     "StGrant for line %h in way %0d, the line is in way %0d",
+                     line,
+                     st_res.way,
+                     way_of(
+                         line
+                     )
+                     ));
+              end
+              for (int s = NumStLocks - 1; s >= 0; s--) if (!sb_busy[s]) free_slot = s;
+              if (free_slot < 0) fail("StGrant with both store lock slots in use");
+              else begin
+                sb_lock_valid[free_slot] <= 1'b1;
+                sb_lock_line[free_slot]  <= line;
+                sb_lock_way[free_slot]   <= st_res.way;
+                sb_release[free_slot] = cyc + st_lock_cycles;
+                sb_busy[free_slot] = 1;
+              end
+              if (ref_loc.exists(line) && ref_loc[line] == LocCache) ref_state[line] = MoesiM;
+            end
+            StWait:  st_waits++;
+            default: st_retries++;
+          endcase
+        end
+      end
+
+      // the second pass writes the fill buffer line's micro-tag
+      if (utag_wr) begin
+        automatic int found = -1;
+        for (int e = 0; e < NumFb; e++) begin
+          if (fb_valid[e] && fb_line[e][SetW-1:0] == utag_wr_set
+              && fb_line[e][LineW-1:SetW] == tag_mem[utag_wr_set][utag_wr_way])
+            found = e;
+        end
+        if (found < 0) begin
+          fail($sformatf(
+               "micro-tag write to set %0d way %0d with no fill buffer line there",
+               utag_wr_set,
+               utag_wr_way
+               ));
+        end else if (utag_wr_hash != fb_utag[found]) begin
+          fail($sformatf(
+               "micro-tag %h written for line %h, its fill buffer line carries %h",
+               utag_wr_hash,
+               fb_line[found],
+               fb_utag[found]
+               ));
+        end
+        utag_checks++;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------
   // CHECKS
   // wait until nothing is in flight
   task automatic settle(int unsigned limit = 5000);
@@ -672,7 +919,9 @@ module gl_coh_tb;
       if (snp_queue.size() != 0 || inst_queue.size() != 0 || wb_queue.size() != 0
           || wb_waiting.size() != 0 || exp_rsp.size() != 0 || rsp_valid || req_valid
           || dat_valid || evn_valid || bank_req || inst_done || (|fb_valid)
-          || exp_snp_data.size() != 0 || exp_wb_data.size() != 0 || vb_busy) begin
+          || exp_snp_data.size() != 0 || exp_wb_data.size() != 0 || vb_busy
+          || st_op_queue.size() != 0 || st_open.size() != 0 || (|sb_lock_valid)
+          || race_open.size() != 0) begin
         quiet = 0;
       end else begin
         quiet++;
@@ -760,6 +1009,9 @@ module gl_coh_tb;
     lock_valid = '0;
     lock_line = '0;
     lock_way = '0;
+    fb_utag = '0;
+    perm_answer = MissAlloc;
+    st_lock_cycles = 3;
     // tags and data come out of reset unknown; states are reset
     for (int s = 0; s < NumSets; s++) begin
       plru_mem[s] = '0;
@@ -784,6 +1036,8 @@ module gl_coh_tb;
         "%s seed %0d: %0d snoops, %0d SnpResp, %0d SnpData, %0d WbData, %0d fills, %0d upgrades",
         test_name, seed, snoops_sent, rsp_seen, snp_data_seen, wb_data_seen, fills_done,
         upgrades_done);
+    $display("%s seed %0d: %0d StGrant, %0d StWait, %0d StRetry, %0d locked writes, %0d micro-tags",
+             test_name, seed, st_grants, st_waits, st_retries, st_writes, utag_checks);
     if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;

@@ -310,12 +310,14 @@ task automatic test_notice_overflow();
   if (all_lines_seen == 0) fail("no all_lines notice after overflow");
 endtask
 
-// Random fills and snoops over few lines, with backpressure on every channel.
-// Two operations are never open on one set at once, so the reference can
-// tell every answer without knowing the victim choice.
-task automatic test_random();
-  int unsigned sets  [2] = '{2, 34};
-  gl_moesi_e   grants[3] = '{MoesiS, MoesiE, MoesiM};
+// Random fills and snoops over few lines, with backpressure on every channel,
+// and store ops when store_pct is set. Two operations are never open on one
+// set at once, so the reference can tell every answer without knowing the
+// victim choice.
+task automatic test_random(int unsigned store_pct = 0);
+  int unsigned sets[2] = '{2, 34};
+  int unsigned entry = 0;
+  gl_moesi_e grants[3] = '{MoesiS, MoesiE, MoesiM};
   rsp_stop_pct = 30;
   req_stop_pct = 30;
   dat_stop_pct = 30;
@@ -329,6 +331,10 @@ task automatic test_random();
     for (int e = 0; e < NumFb; e++) if (fb_valid[e] && fb_line[e][SetW-1:0] == SetW'(set)) busy = 1;
     foreach (exp_rsp[id]) if (exp_rsp[id].line[SetW-1:0] == SetW'(set)) busy = 1;
     foreach (wb_waiting[i]) if (wb_waiting[i].line[SetW-1:0] == SetW'(set)) busy = 1;
+    foreach (st_op_queue[i]) if (st_op_queue[i].line[SetW-1:0] == SetW'(set)) busy = 1;
+    foreach (st_open[e]) if (st_open[e][SetW-1:0] == SetW'(set)) busy = 1;
+    for (int s = 0; s < NumStLocks; s++)
+    if (sb_busy[s] && sb_lock_line[s][SetW-1:0] == SetW'(set)) busy = 1;
     if (busy) begin
       step(1 + $urandom % 4);
       continue;
@@ -339,6 +345,9 @@ task automatic test_random();
             line
         ) && ref_loc[line] == LocVict) && $urandom % 8 != 0 && free_fb() >= 0) begin
       fill(line, grants[$urandom%3]);
+    end else if ($urandom % 100 < store_pct) begin
+      store_op(line, entry);
+      entry = (entry + 1) % Cfg.NumStBuf;
     end else begin
       gl_snp_op_e op = $urandom % 2 ? SnpShared : SnpUnique;
       if (line_state(line) inside {MoesiS, MoesiI} && $urandom % 4 == 0) op = SnpInvalid;
@@ -347,6 +356,348 @@ task automatic test_random();
     step($urandom % 6);
   end
   settle(20000);
+endtask
+
+// ------------------------------------------------------------------------
+// STORE SOURCE
+
+task automatic store_op(logic [LineW-1:0] line, int unsigned entry);
+  gl_st_op_t item;
+  item.line  = line;
+  item.entry = StBufW'(entry);
+  st_op_queue.push_back(item);
+endtask
+
+// one op and its result
+task automatic store_result(logic [LineW-1:0] line, int unsigned entry,
+                            output gl_st_res_kind_e kind, input int unsigned limit = 300);
+  int unsigned waited = 0;
+  st_result.delete(entry);
+  st_perm_upgrade.delete(entry);
+  store_op(line, entry);
+  while (!st_result.exists(
+      entry
+  ) && waited < limit) begin
+    step();
+    waited++;
+  end
+  if (!st_result.exists(entry)) begin
+    fail($sformatf("no result for the store op of entry %0d on line %h", entry, line));
+    kind = StRetry;
+  end else begin
+    kind = st_result[entry];
+  end
+endtask
+
+task automatic expect_store(string what, logic [LineW-1:0] line, int unsigned entry,
+                            gl_st_res_kind_e want, int upgrade = -1);
+  gl_st_res_kind_e kind;
+  store_result(line, entry, kind);
+  if (kind != want) fail($sformatf("store on %s: %s, expected %s", what, kind.name(), want.name()));
+  else if (upgrade >= 0 && (!st_perm_upgrade.exists(
+          entry
+      ) || st_perm_upgrade[entry] != upgrade)) begin
+    fail($sformatf("store on %s: permission miss upgrade flag not %0d", what, upgrade));
+  end
+endtask
+
+// a snoop whose answer the test works out from the order the pipe chose
+task automatic race_snoop(logic [LineW-1:0] line, gl_snp_op_e op, output int unsigned id);
+  gl_snp_flit_t flit;
+  id            = next_snp_id;
+  next_snp_id   = (next_snp_id + 1) % (1 << SnpIdW);
+  flit.op       = op;
+  flit.snp_id   = SnpIdW'(id);
+  flit.line     = line;
+  race_ids[id]  = 1;
+  race_open[id] = 1;
+  race_state.delete(id);
+  race_data.delete(id);
+  snp_queue.push_back(flit);
+  snoops_sent++;
+endtask
+
+// the notice may have gone out before the test knew the line left
+function automatic void leave_line(logic [LineW-1:0] line);
+  ref_loc[line] = LocNone;
+  expect_replace_notice(line);
+endfunction
+
+// A store op on every stable state, then on the lines made writable.
+task automatic test_store_states();
+  logic [LineW-1:0] line_e = make_line(10, 2000);
+  logic [LineW-1:0] line_m = make_line(11, 2001);
+  logic [LineW-1:0] line_s = make_line(12, 2002);
+  logic [LineW-1:0] line_o = make_line(13, 2003);
+  logic [LineW-1:0] line_i = make_line(14, 2004);
+  logic [LineW-1:0] line_j = make_line(14, 2005);
+  fill(line_e, MoesiE);
+  fill(line_m, MoesiM);
+  fill(line_s, MoesiS);
+  fill(line_o, MoesiM);
+  settle();
+  snoop(line_o, SnpShared);
+  settle();
+
+  expect_store("E", line_e, 0, StGrant);
+  settle();
+  if (st_mem[10][way_of(line_e)] != MoesiM) fail("store grant on E did not write M");
+  expect_store("M", line_m, 1, StGrant);
+  expect_store("S", line_s, 2, StWait, 1);
+  expect_store("O", line_o, 3, StWait, 1);
+  expect_store("I", line_i, 4, StWait, 0);
+  settle();
+  if (line_state(line_s) != MoesiS || line_state(line_o) != MoesiO)
+    fail("permission miss changed a state");
+
+  // the upgrade is granted and the woken store asks again
+  open_upgrade(2, line_s);
+  comp(2);
+  settle();
+  expect_store("S after Comp", line_s, 2, StGrant);
+
+  // the ReadUnique fills and the store asks again
+  fill(line_i, MoesiM);
+  settle();
+  expect_store("I after its fill", line_i, 4, StGrant);
+
+  // every MSHR answer to a miss of an absent line
+  perm_answer = MissMerge;
+  expect_store("I, MSHR merges", line_j, 5, StWait, 0);
+  perm_answer = MissQueue;
+  expect_store("I, MSHR queues", line_j, 5, StWait, 0);
+  perm_answer = MissRetry;
+  expect_store("I, MSHR retries", line_j, 5, StRetry, 0);
+  perm_answer = MissAlloc;
+  settle();
+endtask
+
+// A line that is in the fill buffer, the victim buffer, owes snoop data or
+// is locked gets StRetry, and a grant once that has ended.
+task automatic test_store_blocked();
+  logic [LineW-1:0] line_fb = make_line(20, 2100);
+  logic [LineW-1:0] line_lk = make_line(21, 2101);
+  logic [LineW-1:0] line_vb;
+  int unsigned held = Cfg.NumSnpDataBuf + 1;
+  int unsigned owing_found = 0;
+  int w;
+
+  // fill buffer
+  inst_hold = 1;
+  fill(line_fb, MoesiE);
+  step(3);
+  expect_store("a line in the fill buffer", line_fb, 0, StRetry);
+  inst_hold = 0;
+  settle();
+  expect_store("the installed line", line_fb, 0, StGrant);
+  settle();
+
+  // victim buffer
+  home_hold = 1;
+  for (int i = 0; i < NumWays; i++) fill(make_line(22, 2200 + i), MoesiM);
+  wait_installs();
+  fill(make_line(22, 2300), MoesiE);
+  while (wb_waiting.size() == 0) step();
+  line_vb = wb_waiting[0].line;
+  expect_store("a line in the victim buffer", line_vb, 1, StRetry);
+  home_hold = 0;
+  settle();
+
+  // owing snoop data, in O
+  for (int i = 0; i < held + 2; i++) fill(make_line(40 + i, 2400 + i), MoesiM);
+  settle();
+  dat_hold = 1;
+  for (int i = 0; i < held + 2; i++) snoop(make_line(40 + i, 2400 + i), SnpShared);
+  while (exp_rsp.size() != 0) step();
+  step(5);
+  for (int i = 0; i < held + 2; i++) begin
+    logic [LineW-1:0] line = make_line(40 + i, 2400 + i);
+    w = way_of(line);
+    if (w >= 0 && owe_mem[40+i][w]) begin
+      owing_found++;
+      expect_store("a way owing data", line, 2, StRetry);
+    end
+  end
+  if (owing_found == 0) fail("no way owes data");
+  dat_hold = 0;
+  settle();
+
+  // locked by the atomic unit
+  fill(line_lk, MoesiE);
+  settle();
+  lock_valid[2] = 1'b1;
+  lock_line[2]  = line_lk;
+  lock_way[2]   = WayW'(way_of(line_lk));
+  expect_store("a locked line", line_lk, 3, StRetry);
+  lock_valid[2] = 1'b0;
+  step(2);
+  expect_store("the unlocked line", line_lk, 3, StGrant);
+  settle();
+endtask
+
+// While a snoop waits on a locked line, no store op is admitted.
+task automatic test_store_snoop_wait();
+  logic [LineW-1:0] line_x = make_line(25, 2500);
+  logic [LineW-1:0] line_y = make_line(26, 2501);
+  fill(line_x, MoesiM);
+  fill(line_y, MoesiE);
+  settle();
+  lock_valid[3] = 1'b1;
+  lock_line[3]  = line_x;
+  lock_way[3]   = WayW'(way_of(line_x));
+  snoop(line_x, SnpUnique);
+  while (!snp_wait) step();
+  st_result.delete(6);
+  store_op(line_y, 6);
+  step(40);
+  if (st_op_queue.size() == 0 || st_open.exists(6) || st_result.exists(6)) begin
+    fail("store op admitted while a snoop waits");
+  end
+  if (!st_op_stop) fail("st_op_stop_o low while a snoop waits");
+  lock_valid[3] = 1'b0;
+  settle();
+  if (!st_result.exists(6) || st_result[6] != StGrant) fail("store op after the snoop not granted");
+endtask
+
+// A store op and a snoop on the same line, the snoop 0 to 4 cycles later.
+// Whichever goes first, the snoop sees the store's write or the store asks
+// for the line again. A snoop to another line of the set meets the store too.
+task automatic test_store_snoop_race();
+  gl_snp_op_e ops   [2] = '{SnpUnique, SnpShared};
+  gl_moesi_e  states[2] = '{MoesiE, MoesiM};
+  int unsigned tag = 2600;
+  int unsigned store_first = 0;
+  int unsigned snoop_first = 0;
+  foreach (ops[o]) begin
+    foreach (states[g]) begin
+      for (int offset = 0; offset <= 4; offset++) begin
+        logic            [LineW-1:0] line = make_line(30, tag++);
+        logic            [LineW-1:0] other = make_line(30, tag++);
+        gl_st_res_kind_e             kind;
+        gl_moesi_e                   want_state;
+        bit                          want_data;
+        int unsigned                 id;
+        int unsigned                 waited = 0;
+        fill(line, states[g]);
+        fill(other, MoesiS);
+        settle();
+        st_result.delete(7);
+        st_perm_upgrade.delete(7);
+        race_lines[line] = 1;
+        store_op(line, 7);
+        step(offset);
+        race_snoop(line, ops[o], id);
+        snoop(other, SnpUnique);
+        while ((!st_result.exists(
+            7
+        ) || race_open.exists(
+            id
+        )) && waited < 500) begin
+          step();
+          waited++;
+        end
+        settle();
+        if (!st_result.exists(7) || !race_state.exists(id)) begin
+          fail($sformatf("offset %0d: store result or SnpResp missing", offset));
+          continue;
+        end
+        kind = st_result[7];
+        if (kind == StGrant) begin
+          // the store went first: the snoop waited for its write
+          store_first++;
+          want_state = ops[o] == SnpShared ? MoesiO : MoesiI;
+          want_data  = 1;
+        end else if (kind == StWait) begin
+          snoop_first++;
+          want_state = tb_snoop_state(states[g], ops[o]);
+          want_data  = tb_snoop_data(states[g], ops[o]);
+          if (!st_perm_upgrade.exists(7) || st_perm_upgrade[7] != (want_state != MoesiI))
+            fail($sformatf("offset %0d: permission miss upgrade flag wrong after the snoop", offset
+                 ));
+        end else begin
+          fail($sformatf(
+               "%s on %s, offset %0d: store got %s",
+               ops[o].name(),
+               states[g].name(),
+               offset,
+               kind.name()
+               ));
+          continue;
+        end
+        if (race_state[id] != want_state || race_flag[id] != want_data) begin
+          fail($sformatf(
+               "%s on %s, offset %0d, store %s: SnpResp %s data %0d, expected %s data %0d",
+               ops[o].name(),
+               states[g].name(),
+               offset,
+               kind.name(),
+               race_state[id].name(),
+               race_flag[id],
+               want_state.name(),
+               want_data
+               ));
+        end else if (want_data && (!race_data.exists(id) || race_data[id] != ref_data[line])) begin
+          fail($sformatf(
+               "%s on %s, offset %0d, store %s: SnpData is not the latest line",
+               ops[o].name(),
+               states[g].name(),
+               offset,
+               kind.name()
+               ));
+        end
+        if (want_state == MoesiI) leave_line(line);
+        else ref_state[line] = want_state;
+        race_ids.delete(id);
+        race_lines.delete(line);
+      end
+    end
+  end
+  if (store_first == 0 || snoop_first == 0) begin
+    fail($sformatf(
+         "race orders not both seen: store first %0d, snoop first %0d", store_first, snoop_first));
+  end
+endtask
+
+// Installs into a full set while two store locks and two atomic locks are
+// held. No locked way is chosen as victim.
+task automatic test_store_victim_lock();
+  logic [LineW-1:0] locked[4];
+  for (int i = 0; i < NumWays; i++) fill(make_line(35, 2700 + i), MoesiE);
+  settle();
+  for (int i = 0; i < 4; i++) locked[i] = make_line(35, 2700 + i * (NumWays / 4));
+  st_lock_cycles = 600;
+  store_op(locked[0], 6);
+  store_op(locked[1], 7);
+  for (int i = 2; i < 4; i++) begin
+    lock_valid[i] = 1'b1;
+    lock_line[i]  = locked[i];
+    lock_way[i]   = WayW'(way_of(locked[i]));
+  end
+  step(10);
+  if (!st_result.exists(
+          6
+      ) || st_result[6] != StGrant || !st_result.exists(
+          7
+      ) || st_result[7] != StGrant)
+    fail("store ops on the set not granted");
+  for (int i = 0; i < NumWays + 4; i++) fill(make_line(35, 2800 + i), MoesiE);
+  wait_installs();
+  foreach (locked[i]) begin
+    if (way_of(locked[i]) < 0) fail($sformatf("locked line %h replaced", locked[i]));
+  end
+  for (int i = 2; i < 4; i++) lock_valid[i] = 1'b0;
+  st_lock_cycles = 3;
+  settle(8000);
+endtask
+
+// Every install writes the micro-tag that its fill buffer line carries.
+task automatic test_fill_utag();
+  int unsigned start = utag_checks;
+  for (int i = 0; i < 3 * NumFb; i++) fill(make_line(45 + i % 4, 2900 + i), MoesiE);
+  settle();
+  if (utag_checks - start != 3 * NumFb) begin
+    fail($sformatf("%0d micro-tag writes for %0d installs", utag_checks - start, 3 * NumFb));
+  end
 endtask
 
 task automatic run_test(string name);
@@ -365,6 +716,13 @@ task automatic run_test(string name);
     "notice_overflow": test_notice_overflow();
     "snoop_flood": test_snoop_flood();
     "random": test_random();
+    "store_random": test_random(30);
+    "store_states": test_store_states();
+    "store_blocked": test_store_blocked();
+    "store_snoop_wait": test_store_snoop_wait();
+    "store_snoop_race": test_store_snoop_race();
+    "store_victim_lock": test_store_victim_lock();
+    "fill_utag": test_fill_utag();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
