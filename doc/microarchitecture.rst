@@ -102,11 +102,8 @@ Load pipe and data array (per pipe ``p``)
 * S2 replay read after a mispredict: ``s2_req_i[p]``, bank, row; fixed
   priority over everything but the other pipe's replay; data the next cycle.
 
-Bank priority, highest first: replay reads of pipe 0 then pipe 1; store and
-atomic writes (their line is locked, so they must land); state pipe line
-operations (install write, victim, snoop or clean read, all eight banks at one
-row, granted only whole); store and atomic reads; S1 reads, round-robin between
-the pipes.
+Each bank has a fixed-priority arbiter, given under "Data array priority" in
+the store buffer section below.
 
 Load pipe and MSHRs (per pipe ``p``)
 
@@ -131,20 +128,72 @@ MSHRs and state pipe
 
 * Install: ``inst_valid_o``, ``inst_o`` (``gl_install_t``), ``inst_stop_i``.
   ``inst_done_i`` with ``inst_done_kind_i`` and ``inst_done_index_i`` when the
-  state pipe has written the line's state; a fill buffer entry then frees, and
+  state pipe has written the line's state. A fill buffer entry then frees, and
   an upgrade sends its CompAck.
-* Fill buffer view: ``fb_valid_o``, ``fb_line_o``, ``fb_state_o`` and
-  ``fb_data_o`` (512 bits) per entry; the state pipe changes a waiting granted
-  state after a snoop with ``fb_snoop_i``, index and new state.
+* Fill buffer view: ``fb_valid_o``, ``fb_line_o``, ``fb_state_o``,
+  ``fb_data_o`` (512 bits) and ``fb_utag_o`` per entry. The state pipe changes
+  a waiting granted state after a snoop with ``fb_snoop_i``, index and new
+  state.
+* ``fb_utag_o`` is the micro-tag that the install writes into the way. It is
+  the ``utag`` of the miss's first target, kept in the MSHR or queue entry and
+  then in the fill buffer line. Targets that join later do not change it. A
+  load pipe sends the hash of its virtual page bits, and the state pipe sends
+  the hash of PA[27:12] for a permission miss.
 * MSHR view: ``mshr_valid_o``, ``mshr_line_o``, ``mshr_upgrade_o`` per entry;
   ``upg_convert_i`` with an index turns an upgrade whose line a snoop removed
   into a read-unique that expects CompData.
-* Permission misses of stores and atomics: ``perm_valid_i``, ``perm_req_i``
-  (``gl_miss_req_t``), same-cycle ``perm_res_o``.
 * Victim buffer view for the allocation compare: ``vb_valid_i``,
   ``vb_line_i`` per entry.
-* Store wake: ``st_wake_o`` with the store buffer entry, after the install or
-  upgrade of a line with store targets.
+
+Permission misses of stores and atomics arrive on ``perm_valid_i`` and
+``perm_req_i`` (``gl_miss_req_t``), with the same-cycle answer on
+``perm_res_o``. The request's bits choose what a new MSHR sends.
+
+===================================== ============ ================================
+``perm_req_i``                        sent on REQ  the MSHR waits for
+===================================== ============ ================================
+``upgrade`` = 1                       Upgrade      Comp, then the state pipe's
+                                                   write of M
+``upgrade`` = 0, ``unique_req`` = 1   ReadUnique   CompData, E or M
+===================================== ============ ================================
+
+* A permission miss on a line that already has an MSHR, a queued miss or an
+  open fill buffer line joins it as a target, whatever that miss asked for. A
+  store that joins a ReadShared is woken after S or E has been installed, and
+  it then asks again for an Upgrade or a grant.
+* A load never joins an Upgrade. It gets RETRY until the upgrade is converted.
+* Comp moves the MSHR to a granted state, and the MSHR offers an
+  ``InstUpgrade`` install with grant M. Its CompAck leaves only after
+  ``inst_done_i`` for that install, because no buffer holds the grant for a
+  snoop to see.
+* A snoop that leaves the line I before Comp converts the upgrade through
+  ``upg_convert_i``, and the MSHR then waits for CompData. An Upgrade that is
+  already shown on REQ keeps its op there, since the home answers an Upgrade
+  from a non-holder with CompData. A CompData that reaches an MSHR still
+  waiting for Comp converts it as well.
+
+Wakes are one-cycle pulses, registered in the MSHRs.
+
+* ``st_wake_o[entry]`` and ``amo_wake_o`` pulse in the cycle after
+  ``inst_done_i`` of the fill or upgrade that holds the target.
+* ``st_wake_err_o[entry]`` and ``amo_wake_err_o`` pulse instead when the
+  CompData carried the error flag, two cycles after its last beat. Nothing is
+  installed for that line.
+
+MSHRs and register file
+
+* ``err_fill_o`` with ``err_fill_line_o`` pulses for one cycle after the last
+  beat of a CompData with the error flag.
+* ``err_proto_o`` pulses for one cycle after a DAT in beat or a Comp that no
+  MSHR expects has been dropped.
+* The register file keeps the sticky bits and the address, so the MSHRs have
+  no clear input.
+
+Inside ``gl_mshr``, ``gl_mshr_entry`` holds the MSHRs and the pending-miss
+queue, ``gl_mshr_alloc`` makes the same-cycle allocation decision for every
+requester, ``gl_mshr_fill`` holds the fill buffer, and ``gl_mshr_answer`` is
+the answer register of one load pipe. The top file keeps the REQ, DAT in,
+Comp, install and CompAck handshakes and the wake and error registers.
 
 State pipe and fabric port
 
@@ -195,3 +244,103 @@ of its own: T2 pushes straight into the fabric port's queue, and T0 reserves
 a slot against its occupancy (``coh_req_count_o``), so every queued Evict is
 in the compare. The state pipe's queue wins when it is full, when a read waits
 on one of its Evicts, or after four reads in a row have passed it.
+
+Store buffer
+------------
+
+``gl_st_buf`` holds committed stores in entries of one line each: the line
+address (PA[55:6]), 64 data bytes and a 64-bit byte mask. The large build has
+16 entries and the small build 8. We keep an age matrix over the entries and,
+for each entry, the set of older entries of its line that are still present.
+
+Coalescing
+~~~~~~~~~~
+
+* A store merges into the open entry of its line. An entry is open from its
+  allocation until the cycle its StGrant arrives, so a line has at most one
+  open entry. A store that arrives in the grant cycle, or in the cycle its
+  entry is dropped, takes a new entry instead.
+* A store with no open entry takes the lowest free entry. ``st_stop_o`` is
+  high while no entry is free, while ``hold_i`` is high and during reset. It
+  does not look at the store's line, so a store that could merge still waits
+  while the buffer is full.
+* A store with a misaligned mask is accepted and dropped. ``err_misaligned_o``
+  pulses in the next cycle with the word address.
+* ``empty_o`` is registered. It is low from the cycle after a store transfers
+  (a misaligned one included) until every entry is free again.
+
+Drain
+~~~~~
+
+An entry asks the state pipe for write permission when it is open, has no op
+outstanding, is not waiting on an MSHR, is not backing off, and no older entry
+of its line is present. Among the entries that may ask, the oldest by the age
+matrix is loaded into the op register, which holds it until it transfers.
+Lines therefore drain in any order, and the entries of one line oldest first.
+
+Each op reserves one of the two lock slots from the cycle it is loaded until
+its result, and keeps it through the write when the result is StGrant. A
+grant always finds a free slot this way, and at most two ops are outstanding.
+
+============ ==============================================================
+Result       What the entry does
+============ ==============================================================
+``StGrant``  Closes, takes a lock slot from the next cycle and queues for
+             the read-modify-write.
+``StWait``   Waits for its ``wake_i`` pulse and then asks again.
+             ``wake_err_i`` drops it and pulses ``err_lost_o`` with its line.
+``StRetry``  Asks again after a back-off of 4 cycles.
+============ ==============================================================
+
+Read-modify-write and lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lock slots are served in grant order, and only the oldest uses the bank
+port. It first reads the words whose mask is partial (some but not all 8
+bytes), then writes every word with any mask byte, both at row
+``{set, way}`` through the line-wide store port. A word with a full mask is
+not read, so an entry with only full words writes in the first cycle after
+its grant.
+
+The read data is merged straight from the banks in the cycle it returns, so
+the write is requested in the cycle after the read grant. A copy is kept in
+case the write has to wait. With no bank conflict the line is locked from T1
+of the grant through the write, which is 3 cycles for full words and 4 with a
+read. The lock output drops in the cycle after the write is granted. The entry
+still answers lookups for two more cycles and is free in the third.
+
+``bank_urgent_o`` is high while the buffer is full, and in the cycle after a
+store read was refused. A store read that is not urgent ranks below the S1
+reads, so loads go first while the buffer has room. Its line is locked while
+it waits, so after one refusal it ranks above them and snoops on the line wait
+at most one more cycle.
+
+Forwarding
+~~~~~~~~~~
+
+Each load pipe has its own lookup. It compares PA[55:6] with every present
+entry and picks, for each byte of the addressed word, the youngest entry that
+holds the byte. Only entries of one line can match, so the age matrix orders
+them. The pipe registers the result in S2. An entry that has landed still
+matches for two cycles, which covers a load that read the bank just before the
+write.
+
+Data array priority
+~~~~~~~~~~~~~~~~~~~
+
+Each bank has a fixed-priority arbiter. From highest to lowest the requesters
+are:
+
+#. mispredict replay reads, pipe 0 then pipe 1
+#. the store write
+#. the atomic write
+#. the state pipe's line port
+#. the store read, when ``st_urgent_i`` is high
+#. load S1 reads, round-robin between the pipes
+#. the store read, when ``st_urgent_i`` is low
+#. the atomic read
+
+The store port and the line port take all their selected banks or none. The
+store port is granted when no requester above it asks for any of its banks,
+and its read data is on ``st_rdata_o`` (all eight banks) in the next cycle, as
+for the line port.

@@ -23,12 +23,15 @@ module gl_data_arr
   output logic [NumPipes-1:0]            s2_gnt_o,
   output logic [NumPipes-1:0][WordW-1:0] s2_rdata_o,
 
-  // STORE WORD PORT
-  input  logic                     st_req_i,
-  input  logic         [BankW-1:0] st_bank_i,
-  input  gl_bank_req_t             st_i,
-  output logic                     st_gnt_o,
-  output logic         [WordW-1:0] st_rdata_o,
+  // STORE LINE PORT
+  input  logic                           st_req_i,
+  input  logic                           st_write_i,
+  input  logic [    RowW-1:0]            st_row_i,
+  input  logic [NumBanks-1:0]            st_sel_i,
+  input  logic [NumBanks-1:0][WordW-1:0] st_wdata_i,
+  input  logic                           st_urgent_i,
+  output logic                           st_gnt_o,
+  output logic [NumBanks-1:0][WordW-1:0] st_rdata_o,
 
   // ATOMIC WORD PORT
   input  logic                     amo_req_i,
@@ -56,17 +59,27 @@ module gl_data_arr
   localparam int unsigned SlotStWrite = 2;
   localparam int unsigned SlotAmoWrite = 3;
   localparam int unsigned SlotCoh = 4;
-  localparam int unsigned SlotStRead = 5;
-  localparam int unsigned SlotAmoRead = 6;
-  localparam int unsigned SlotS1 = 7;
-  localparam int unsigned NumSlots = 8;
+  localparam int unsigned SlotStUrgent = 5;
+  localparam int unsigned SlotS1 = 6;
+  localparam int unsigned SlotStRead = 7;
+  localparam int unsigned SlotAmoRead = 8;
+  localparam int unsigned NumSlots = 9;
 
   // BANK REQUESTS
+  // The line port and the store port take all their banks or none. Each is
+  // qualified against the raw requests that outrank it before it enters the
+  // bank arbiters, so the arbiters never split one of them.
   logic [NumBanks-1:0][NumSlots-1:0] slot_req;
   logic [NumBanks-1:0][NumSlots-1:0] slot_gnt;
   logic [NumBanks-1:0][NumPipes-1:0] s1_bank_req;
   logic [NumBanks-1:0][NumPipes-1:0] s1_bank_gnt;
+  logic [NumBanks-1:0]               replay_req;
+  logic [NumBanks-1:0]               amo_write_req;
+  logic [NumBanks-1:0]               s1_any_req;
   logic [NumBanks-1:0]               above_coh;  // a requester that outranks the line port
+  logic [NumBanks-1:0]               above_st_read;  // likewise for a store read
+  logic                              st_write_ok;
+  logic                              st_read_ok;
   logic                              coh_ok;
 
   always_comb begin
@@ -80,18 +93,35 @@ module gl_data_arr
       if (NumPipes > 1) begin
         slot_req[b][SlotReplay1] = s2_req_i[NumPipes-1] && s2_bank_i[NumPipes-1] == BankW'(b);
       end
-      slot_req[b][SlotStWrite]  = st_req_i && st_i.write && st_bank_i == BankW'(b);
       slot_req[b][SlotAmoWrite] = amo_req_i && amo_i.write && amo_bank_i == BankW'(b);
-      slot_req[b][SlotStRead]   = st_req_i && !st_i.write && st_bank_i == BankW'(b);
       slot_req[b][SlotAmoRead]  = amo_req_i && !amo_i.write && amo_bank_i == BankW'(b);
       slot_req[b][SlotS1]       = |s1_bank_req[b];
-      above_coh[b]              = |slot_req[b][SlotAmoWrite:SlotReplay0];
+
+      replay_req[b]             = slot_req[b][SlotReplay0] | slot_req[b][SlotReplay1];
+      amo_write_req[b]          = slot_req[b][SlotAmoWrite];
+      s1_any_req[b]             = slot_req[b][SlotS1];
     end
 
-    // The line port takes all eight banks or none.
-    coh_ok = coh_req_i && above_coh == '0;
+    // STORE WRITE
+    st_write_ok = st_req_i && st_write_i && (st_sel_i & replay_req) == '0;
+
+    // LINE PORT
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      slot_req[b][SlotCoh] = coh_ok;
+      above_coh[b] = replay_req[b] | amo_write_req[b] | (st_write_ok & st_sel_i[b]);
+    end
+    coh_ok = coh_req_i && above_coh == '0;
+
+    // STORE READ
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      above_st_read[b] = replay_req[b] | amo_write_req[b] | coh_ok | (!st_urgent_i & s1_any_req[b]);
+    end
+    st_read_ok = st_req_i && !st_write_i && (st_sel_i & above_st_read) == '0;
+
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      slot_req[b][SlotCoh]      = coh_ok;
+      slot_req[b][SlotStWrite]  = st_write_ok && st_sel_i[b];
+      slot_req[b][SlotStUrgent] = st_read_ok && st_urgent_i && st_sel_i[b];
+      slot_req[b][SlotStRead]   = st_read_ok && !st_urgent_i && st_sel_i[b];
     end
   end
 
@@ -131,7 +161,6 @@ module gl_data_arr
   always_comb begin
     s1_gnt_o  = '0;
     s2_gnt_o  = '0;
-    st_gnt_o  = 1'b0;
     amo_gnt_o = 1'b0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned p = 0; p < NumPipes; p++) begin
@@ -141,12 +170,12 @@ module gl_data_arr
       if (NumPipes > 1) begin
         s2_gnt_o[NumPipes-1] = s2_gnt_o[NumPipes-1] | slot_gnt[b][SlotReplay1];
       end
-      st_gnt_o  = st_gnt_o | slot_gnt[b][SlotStWrite] | slot_gnt[b][SlotStRead];
       amo_gnt_o = amo_gnt_o | slot_gnt[b][SlotAmoWrite] | slot_gnt[b][SlotAmoRead];
     end
   end
 
   assign coh_gnt_o = coh_ok;
+  assign st_gnt_o  = st_write_ok | st_read_ok;
 
   // BANK PORTS
   logic [NumBanks-1:0]            ram_req;
@@ -166,9 +195,9 @@ module gl_data_arr
       if (slot_gnt[b][SlotReplay0]) ram_row[b] = s2_row_i[0];
       if (slot_gnt[b][SlotReplay1]) ram_row[b] = s2_row_i[NumPipes-1];
       if (slot_gnt[b][SlotS1]) ram_row[b] = s1_row_i[s1_winner[b]];
-      if (slot_gnt[b][SlotStWrite] || slot_gnt[b][SlotStRead]) begin
-        ram_row[b]   = st_i.row;
-        ram_wdata[b] = st_i.wdata;
+      if (slot_gnt[b][SlotStWrite] || slot_gnt[b][SlotStUrgent] || slot_gnt[b][SlotStRead]) begin
+        ram_row[b]   = st_row_i;
+        ram_wdata[b] = st_wdata_i[b];
       end
       if (slot_gnt[b][SlotAmoWrite] || slot_gnt[b][SlotAmoRead]) begin
         ram_row[b]   = amo_i.row;
@@ -204,21 +233,18 @@ module gl_data_arr
   // READ RETURN
   logic [NumPipes-1:0][BankW-1:0] s1_bank_q;
   logic [NumPipes-1:0][BankW-1:0] s2_bank_q;
-  logic [   BankW-1:0]            st_bank_q;
   logic [   BankW-1:0]            amo_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_bank_q  <= '0;
       s2_bank_q  <= '0;
-      st_bank_q  <= '0;
       amo_bank_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumPipes; p++) begin
         if (s1_gnt_o[p]) s1_bank_q[p] <= s1_bank_i[p];
         if (s2_gnt_o[p]) s2_bank_q[p] <= s2_bank_i[p];
       end
-      if (st_gnt_o) st_bank_q <= st_bank_i;
       if (amo_gnt_o) amo_bank_q <= amo_bank_i;
     end
   end
@@ -230,7 +256,7 @@ module gl_data_arr
     end
   end
 
-  assign st_rdata_o  = ram_rdata[st_bank_q];
+  assign st_rdata_o  = ram_rdata;
   assign amo_rdata_o = ram_rdata[amo_bank_q];
   assign coh_rdata_o = ram_rdata;
 
@@ -248,7 +274,7 @@ module gl_data_arr
         bank_users[b][p] = s1_gnt_o[p] && s1_bank_i[p] == BankW'(b);
         bank_users[b][NumPipes+p] = s2_gnt_o[p] && s2_bank_i[p] == BankW'(b);
       end
-      bank_users[b][2*NumPipes]   = st_gnt_o && st_bank_i == BankW'(b);
+      bank_users[b][2*NumPipes]   = st_gnt_o && st_sel_i[b];
       bank_users[b][2*NumPipes+1] = amo_gnt_o && amo_bank_i == BankW'(b);
       bank_users[b][2*NumPipes+2] = coh_gnt_o;
     end
@@ -263,6 +289,11 @@ module gl_data_arr
 
     a_coh_whole :
     assert property (disable iff (!rst_ni) coh_gnt_o |-> slot_gnt[b][SlotCoh]);
+
+    a_st_whole :
+    assert property (disable iff (!rst_ni)
+      st_gnt_o && st_sel_i[b] |->
+        slot_gnt[b][SlotStWrite] || slot_gnt[b][SlotStUrgent] || slot_gnt[b][SlotStRead]);
 
     a_busy_bank_used :
     assert property (disable iff (!rst_ni) (slot_req[b] != '0) |-> ram_req[b]);
@@ -279,7 +310,7 @@ module gl_data_arr
   assert property (disable iff (!rst_ni) (s2_gnt_o & ~s2_req_i) == '0);
 
   a_st_gnt_req :
-  assert property (disable iff (!rst_ni) st_gnt_o |-> st_req_i);
+  assert property (disable iff (!rst_ni) st_gnt_o |-> st_req_i && st_sel_i != '0);
 
   a_amo_gnt_req :
   assert property (disable iff (!rst_ni) amo_gnt_o |-> amo_req_i);

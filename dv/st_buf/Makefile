@@ -1,0 +1,28 @@
+SHELL   := /bin/bash
+ROOT    := $(abspath ../..)
+BUILD   ?= $(ROOT)/build/dv/st_buf
+CFG     ?= large
+TEST    ?= random
+SEED    ?= 1
+CYCLES  ?= 200000
+RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv gl_rr_arb.sv) \
+           $(sort $(wildcard $(ROOT)/rtl/gl_st_buf*.sv))
+TB      := gl_st_buf_model.sv gl_st_buf_tb.sv
+DEFS    := $(if $(filter small,$(CFG)),+define+GL_CFG_SMALL,)
+BIN     := $(BUILD)/$(CFG)/Vgl_st_buf_tb
+
+.PHONY: build run
+build: $(BIN)
+
+$(BIN): $(RTL) $(TB) gl_st_buf_tests.svh Makefile
+	mkdir -p $(BUILD)/$(CFG)
+	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
+	  --x-assign unique --x-initial unique $(DEFS) -I$(CURDIR) \
+	  --Mdir $(BUILD)/$(CFG)/obj --top-module gl_st_buf_tb -o $(BIN) $(RTL) $(TB) \
+	  > $(BUILD)/$(CFG)/build.log 2>&1 || { cat $(BUILD)/$(CFG)/build.log; exit 1; }
+
+# a run passes only with a clean exit and the testbench's own verdict
+run: build
+	$(BIN) +test=$(TEST) +seed=$(SEED) +cycles=$(CYCLES) +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 | tee $(BUILD)/$(CFG)/$(TEST)_$(SEED).log; \
+	  status=$${PIPESTATUS[0]}; [ $$status -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/$(CFG)/$(TEST)_$(SEED).log

@@ -1,0 +1,697 @@
+module gl_st_buf_tb;
+  import gl_pkg::*;
+  import gl_st_buf_tb_pkg::*;
+
+`ifdef GL_CFG_SMALL
+  localparam gl_cfg_t Cfg = GlCfgSmall;
+`else
+  localparam gl_cfg_t Cfg = GlCfgLarge;
+`endif
+  localparam int unsigned NumSt = Cfg.NumStBuf;
+  localparam int unsigned NumPipes = Cfg.NumLdPipes;
+  localparam int unsigned NumWays = Cfg.NumWays;
+  localparam int unsigned RowW = SetW + WayW;
+  localparam int unsigned PulseSlack = 3;  // cycles allowed from the event to its error pulse
+  localparam int unsigned EmptySlack = 2;  // cycles allowed for empty_o to rise
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  logic                                   st_valid;
+  gl_st_req_t                             st;
+  logic                                   st_stop;
+  logic                                   hold;
+  logic       [  NumPipes-1:0][  PaW-1:3] fwd_wpa;
+  logic       [  NumPipes-1:0][      7:0] fwd_mask;
+  logic       [  NumPipes-1:0][WordW-1:0] fwd_data;
+  logic                                   op_valid;
+  gl_st_op_t                              op;
+  logic                                   op_stop;
+  logic                                   res_valid;
+  gl_st_res_t                             res;
+  logic       [     NumSt-1:0]            wake;
+  logic       [     NumSt-1:0]            wake_err;
+  logic       [NumStLocks-1:0]            lock_valid;
+  logic       [NumStLocks-1:0][LineW-1:0] lock_line;
+  logic       [NumStLocks-1:0][ WayW-1:0] lock_way;
+  logic                                   bank_req;
+  logic                                   bank_write;
+  logic       [      RowW-1:0]            bank_row;
+  logic       [  NumBanks-1:0]            bank_sel;
+  logic       [  NumBanks-1:0][WordW-1:0] bank_wdata;
+  logic                                   bank_urgent;
+  logic                                   bank_gnt;
+  logic       [  NumBanks-1:0][WordW-1:0] bank_rdata;
+  logic                                   empty;
+  logic                                   err_lost;
+  logic       [     LineW-1:0]            err_lost_line;
+  logic                                   err_misaligned;
+  logic       [       PaW-1:3]            err_misaligned_wpa;
+
+  gl_st_buf #(
+    .Cfg(Cfg)
+  ) dut (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .st_valid_i          (st_valid),
+    .st_i                (st),
+    .st_stop_o           (st_stop),
+    .hold_i              (hold),
+    .fwd_wpa_i           (fwd_wpa),
+    .fwd_mask_o          (fwd_mask),
+    .fwd_data_o          (fwd_data),
+    .op_valid_o          (op_valid),
+    .op_o                (op),
+    .op_stop_i           (op_stop),
+    .res_valid_i         (res_valid),
+    .res_i               (res),
+    .wake_i              (wake),
+    .wake_err_i          (wake_err),
+    .lock_valid_o        (lock_valid),
+    .lock_line_o         (lock_line),
+    .lock_way_o          (lock_way),
+    .bank_req_o          (bank_req),
+    .bank_write_o        (bank_write),
+    .bank_row_o          (bank_row),
+    .bank_sel_o          (bank_sel),
+    .bank_wdata_o        (bank_wdata),
+    .bank_urgent_o       (bank_urgent),
+    .bank_gnt_i          (bank_gnt),
+    .bank_rdata_i        (bank_rdata),
+    .empty_o             (empty),
+    .err_lost_o          (err_lost),
+    .err_lost_line_o     (err_lost_line),
+    .err_misaligned_o    (err_misaligned),
+    .err_misaligned_wpa_o(err_misaligned_wpa)
+  );
+
+  // ERRORS AND RANDOM
+  gl_st_buf_model model;
+  int unsigned    errors;
+  longint         cyc;
+  int unsigned    seed;
+  string          test_name;
+  bit             verbose;
+  longint         max_cycles;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR %s", msg);
+  endfunction
+
+  function automatic void fail_at(string msg);
+    fail($sformatf("cycle %0d: %s", cyc, msg));
+  endfunction
+
+  function automatic int unsigned pct();
+    return $urandom % 100;
+  endfunction
+
+  function automatic logic [LineBits-1:0] rand_line_data();
+    logic [LineBits-1:0] value;
+    for (int i = 0; i < LineBits / 32; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic logic [WordW-1:0] rand_word();
+    return {$urandom, $urandom};
+  endfunction
+
+  // KNOBS
+  // rates in percent, set per test
+  int unsigned st_pct;  // a new store is presented
+  int unsigned misaligned_pct;
+  int unsigned op_stop_pct;
+  int unsigned grant_weight;
+  int unsigned wait_weight;
+  int unsigned retry_weight;
+  int unsigned res_extra;  // extra result delay, 0 to this many cycles
+  int unsigned wake_max;  // wake delay after StWait, 1 to this many cycles
+  int unsigned wake_err_pct;
+  int unsigned bank_gnt_pct;
+  int unsigned hold_pct;  // chance per cycle of toggling hold_i
+  int unsigned word_span;  // words of a line that random stores use
+  bit bank_hold;
+  bit op_hold;
+  bit store_source;  // random stores on
+  int unsigned race_pct;  // a store to a line meets its StGrant
+  bit urgent_exact;  // store reads urgent only while full
+
+  // LINE POOL
+  // Lines of the test, each with its own way. Two lines of one set never share a way.
+  logic [LineW-1:0] pool[$];
+  int unsigned way_of[logic [LineW-1:0]];
+
+  function automatic void make_pool(int unsigned lines, int unsigned sets);
+    bit          used    [int unsigned][int unsigned];
+    int unsigned set_list[$];
+    pool.delete();
+    way_of.delete();
+    while (set_list.size() < sets) begin
+      int unsigned set = $urandom % NumSets;
+      if (!(set inside {set_list})) set_list.push_back(set);
+    end
+    for (int i = 0; i < lines; i++) begin
+      int unsigned set = set_list[i%sets];
+      int unsigned way;
+      logic [LineW-1:0] line;
+      do way = $urandom % NumWays; while (used.exists(set) && used[set].exists(way));
+      used[set][way] = 1;
+      line = {TagW'({$urandom, $urandom}), SetW'(set)};
+      pool.push_back(line);
+      way_of[line] = way;
+    end
+  endfunction
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // ------------------------------------------------------------------------
+  // CORE STORE DRIVER
+  gl_st_req_t st_queue     [$];  // directed stores, ahead of random ones
+  bit         st_presented;
+
+  function automatic logic [7:0] aligned_mask();
+    int unsigned bytes = 1 << ($urandom % 4);
+    int unsigned offset = ($urandom % (8 / bytes)) * bytes;
+    return 8'(((1 << bytes) - 1) << offset);
+  endfunction
+
+  function automatic logic [7:0] misaligned_mask();
+    logic [7:0] mask;
+    if ($urandom % 8 == 0) return 8'h00;
+    do mask = 8'($urandom); while (st_mask_aligned(mask));
+    return mask;
+  endfunction
+
+  function automatic gl_st_req_t rand_store();
+    gl_st_req_t req;
+    logic [LineW-1:0] line = pool[$urandom%pool.size()];
+    req.wpa  = {line, 3'($urandom % word_span)};
+    req.mask = pct() < misaligned_pct ? misaligned_mask() : aligned_mask();
+    req.data = rand_word();
+    return req;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // STATE PIPE AND MSHR MODEL
+  typedef struct {
+    int unsigned      entry;
+    gl_st_res_kind_e  kind;
+    int unsigned      way;
+    longint           due;
+    logic [LineW-1:0] line;
+  } pipe_res_t;
+
+  typedef struct {
+    int unsigned      entry;
+    longint           due;
+    bit               err;
+    logic [LineW-1:0] line;
+  } wake_item_t;
+
+  pipe_res_t       res_queue    [$];
+  wake_item_t      wake_list    [$];
+  longint          last_res_due;
+  gl_st_res_kind_e forced_kind  [$];  // kinds that directed tests want next
+
+  // cycle of the racing store against its grant: one before, with it, or one after
+  function automatic int race_offset();
+    return int'($urandom % 3) - 1;
+  endfunction
+
+  function automatic gl_st_res_kind_e pick_kind();
+    int unsigned total = grant_weight + wait_weight + retry_weight;
+    int unsigned roll;
+    if (forced_kind.size() != 0) return forced_kind.pop_front();
+    roll = $urandom % total;
+    if (roll < grant_weight) return StGrant;
+    if (roll < grant_weight + wait_weight) return StWait;
+    return StRetry;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // DRIVERS
+  // One block, so the error wake can see the store presented in the same cycle.
+  always @(negedge clk) begin
+    logic [LineW-1:0] st_line;
+    bit               err_taken;
+
+    // core store
+    if (!st_presented) begin
+      if (st_queue.size() != 0) begin
+        st = st_queue.pop_front();
+        st_presented = 1;
+      end else if (race_pct != 0 && res_queue.size() != 0 && res_queue[0].kind == StGrant
+                   && res_queue[0].due + race_offset() == cyc && pct() < race_pct) begin
+        st = rand_store();
+        st.wpa[PaW-1:OffW] = res_queue[0].line;
+        st_presented = 1;
+      end else if (store_source && pct() < st_pct) begin
+        st = rand_store();
+        st_presented = 1;
+      end
+    end
+    st_valid = st_presented;
+
+    // hold_i flips now and then
+    if (hold_pct == 0) hold = 1'b0;
+    else if (pct() < hold_pct) hold = !hold;
+
+    // lookups from each load pipe in every cycle, mostly on the pool
+    for (int p = 0; p < NumPipes; p++) begin
+      if (pool.size() != 0 && pct() < 90) fwd_wpa[p] = {pool[$urandom%pool.size()], 3'($urandom)};
+      else fwd_wpa[p] = {$urandom, $urandom};
+    end
+
+    // state pipe results
+    op_stop   = op_hold || pct() < op_stop_pct;
+    res_valid = res_queue.size() != 0 && res_queue[0].due <= cyc;
+    if (res_queue.size() != 0) begin
+      res.kind  = res_queue[0].kind;
+      res.entry = StBufW'(res_queue[0].entry);
+      res.way   = WayW'(res_queue[0].way);
+    end else begin
+      res = gl_st_res_t'($urandom);
+    end
+
+    // MSHR wakes, one error wake a cycle and none on a line whose store is presented
+    st_line = st.wpa[PaW-1:OffW];
+    err_taken = 0;
+    wake = '0;
+    wake_err = '0;
+    foreach (wake_list[i]) begin
+      if (wake_list[i].due > cyc) continue;
+      if (wake_list[i].err && st_presented && st_line == wake_list[i].line) wake_list[i].err = 0;
+      if (wake_list[i].err && err_taken) continue;
+      if (wake_list[i].err) begin
+        wake_err[wake_list[i].entry] = 1'b1;
+        err_taken = 1;
+      end else begin
+        wake[wake_list[i].entry] = 1'b1;
+      end
+    end
+
+    bank_dice = pct() < bank_gnt_pct;
+  end
+
+  // ------------------------------------------------------------------------
+  // DATA ARRAY MODEL
+  logic [LineBits-1:0] mem       [NumSets*(1<<WayW)];
+  logic [LineBits-1:0] mem_first [NumSets*(1<<WayW)];
+  logic                bank_dice;
+
+  assign bank_gnt = bank_req && rst_n && !bank_hold && bank_dice;
+
+  // ------------------------------------------------------------------------
+  // MONITOR
+  typedef struct {
+    logic [PaW-1:3] wpa;
+    longint         due;
+  } exp_mis_t;
+
+  typedef struct {
+    logic [LineW-1:0] line;
+    longint           due;
+  } exp_lost_t;
+
+  exp_mis_t    exp_mis                                                         [$];
+  exp_lost_t   exp_lost                                                        [$];
+  bit          hold_prev;
+  bit          op_waiting;  // op presented and stopped in the cycle before
+  gl_st_op_t   op_prev;
+  int unsigned full_prev;  // occupancy bounds of the cycle before
+  int unsigned full_high_prev;
+  int unsigned stores_taken;
+  int unsigned ops_taken;
+  int unsigned grants;
+  int unsigned lost_pulses;
+  int unsigned mis_pulses;
+  int unsigned stop_full_cycles;
+  int unsigned urgent_cycles;
+  int unsigned urgent_early_cycles;
+  int unsigned both_locks_cycles;
+  int unsigned grant_race_hits;  // stores in the cycle of their line's StGrant
+
+  task automatic monitor_reset();
+    if (!st_stop) fail_at("st_stop_o low in reset");
+    if (op_valid) fail_at("op_valid_o high in reset");
+    if (bank_req) fail_at("bank_req_o high in reset");
+    if (lock_valid != '0) fail_at("lock_valid_o high in reset");
+    if (err_lost || err_misaligned) fail_at("error pulse in reset");
+    if (!empty) fail_at("empty_o low in reset");
+    for (int p = 0; p < NumPipes; p++) if (fwd_mask[p] != '0) fail_at("forwarding in reset");
+    model.reset(cyc);
+    res_queue.delete();
+    wake_list.delete();
+    exp_mis.delete();
+    exp_lost.delete();
+    op_waiting = 0;
+    full_prev = 0;
+    full_high_prev = 0;
+    hold_prev = hold;
+    last_res_due = 0;
+    bank_rdata <= '0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      monitor_reset();
+    end else begin
+      automatic longint      n = cyc;
+      automatic int unsigned low = model.occupied_low(n);
+      automatic int unsigned high = model.occupied_high(n);
+      automatic bit          st_take = st_valid && !st_stop;
+      automatic bit          op_take = op_valid && !op_stop;
+
+      // forwarding
+      for (int p = 0; p < NumPipes; p++) model.forward(n, p, fwd_wpa[p], fwd_mask[p], fwd_data[p]);
+
+      // store stop, full and urgent
+      if (low >= NumSt && !st_stop)
+        fail_at($sformatf("st_stop_o low with all %0d entries held", NumSt));
+      if (hold && hold_prev && !st_stop) fail_at("st_stop_o low while hold_i is set");
+      if (st_stop && !hold && !hold_prev && high < NumSt && full_high_prev < NumSt) begin
+        fail_at($sformatf("st_stop_o high with at most %0d of %0d entries held", high, NumSt));
+      end
+      if (low >= NumSt && full_prev >= NumSt && !bank_urgent)
+        fail_at("bank_urgent_o low with the buffer full");
+      // Urgency only reorders reads, so it is checked while a read is asked.
+      // Reported once a run and counted in the summary.
+      if (urgent_exact && bank_urgent && bank_req && !bank_write && high < NumSt
+          && full_high_prev < NumSt) begin
+        if (urgent_early_cycles++ == 0)
+          fail_at($sformatf("bank_urgent_o high with at most %0d of %0d entries held", high, NumSt
+                  ));
+      end
+      if (st_stop && low >= NumSt) stop_full_cycles++;
+      if (bank_urgent) urgent_cycles++;
+
+      // status
+      if (model.pending != 0 && empty)
+        fail_at($sformatf("empty_o high with %0d stores pending", model.pending));
+      if (model.pending == 0 && model.last_resolve + EmptySlack < n && !empty)
+        fail_at("empty_o low with every store performed");
+
+      // locks
+      model.locks(n, lock_valid, lock_line, lock_way);
+      if (&lock_valid) both_locks_cycles++;
+
+      // op channel persistence
+      if (op_waiting && (!op_valid || op != op_prev))
+        fail_at("op withdrawn or changed while stopped");
+
+      // results from the state pipe
+      if (res_valid) begin
+        automatic pipe_res_t item = res_queue.pop_front();
+        model.result(n, item.entry, item.kind, item.way);
+        if (item.kind == StGrant) grants++;
+        if (item.kind == StWait) begin
+          automatic wake_item_t wake_item;
+          wake_item.entry = item.entry;
+          wake_item.due   = n + 1 + $urandom % wake_max;
+          wake_item.err   = pct() < wake_err_pct;
+          wake_item.line  = item.line;
+          wake_list.push_back(wake_item);
+        end
+      end
+
+      // op into the state pipe
+      if (op_take) begin
+        automatic pipe_res_t item;
+        ops_taken++;
+        if (&lock_valid) fail_at("op sent while both lock slots are in use");
+        model.op(n, op.line, int'(op.entry));
+        item.entry = op.entry;
+        item.line  = op.line;
+        item.kind  = pick_kind();
+        item.way   = way_of.exists(op.line) ? way_of[op.line] : 0;
+        item.due   = n + 2 + $urandom % (res_extra + 1);
+        if (item.due <= last_res_due) item.due = last_res_due + 1;
+        last_res_due = item.due;
+        res_queue.push_back(item);
+      end
+      op_waiting = op_valid && op_stop;
+      op_prev = op;
+
+      // data array
+      bank_rdata <= {
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      };
+      if (bank_gnt) begin
+        if (bank_write) begin
+          automatic bit locked = 0;
+          for (int s = 0; s < NumStLocks; s++) begin
+            if (lock_valid[s] && {lock_line[s][SetW-1:0], lock_way[s]} == bank_row) locked = 1;
+          end
+          if (!locked) fail_at($sformatf("write of row %h lands without its lock", bank_row));
+          model.bank(n, 1'b1, bank_row, bank_sel, bank_wdata, mem[bank_row]);
+          for (int w = 0; w < NumBanks; w++) begin
+            if (bank_sel[w]) mem[bank_row][w*WordW+:WordW] = bank_wdata[w];
+          end
+        end else begin
+          automatic logic [NumBanks-1:0][WordW-1:0] read_data;
+          model.bank(n, 1'b0, bank_row, bank_sel, bank_wdata, mem[bank_row]);
+          for (int w = 0; w < NumBanks; w++)
+          read_data[w] = bank_sel[w] ? mem[bank_row][w*WordW+:WordW] : rand_word();
+          bank_rdata <= read_data;
+        end
+      end
+
+      // wakes from the MSHRs
+      for (int e = 0; e < NumSt; e++) begin
+        if (!wake[e] && !wake_err[e]) continue;
+        for (int i = 0; i < wake_list.size(); i++) begin
+          if (wake_list[i].entry == e && wake_list[i].due <= n) begin
+            wake_list.delete(i);
+            break;
+          end
+        end
+        if (wake_err[e]) begin
+          automatic exp_lost_t item;
+          item.line = model.wake_err(n, e);
+          item.due  = n + PulseSlack;
+          exp_lost.push_back(item);
+        end else begin
+          model.wake(n, e);
+        end
+      end
+
+      if (verbose) begin
+        if (st_take) $display("%0d store %h mask %h data %h", n, st.wpa, st.mask, st.data);
+        if (op_take) $display("%0d op entry %0d line %h", n, op.entry, op.line);
+        if (res_valid)
+          $display("%0d result %s entry %0d way %0d", n, res.kind.name(), res.entry, res.way);
+        if (bank_gnt)
+          $display(
+              "%0d bank %s row %h sel %b", n, bank_write ? "write" : "read", bank_row, bank_sel
+          );
+        if (wake != '0 || wake_err != '0) $display("%0d wake %b error %b", n, wake, wake_err);
+      end
+
+      // core store
+      if (st_take) begin
+        stores_taken++;
+        if (res_valid && res.kind == StGrant && model.youngest(
+                st.wpa[PaW-1:OffW]
+            ) != null && model.youngest(
+                st.wpa[PaW-1:OffW]
+            ).granted_at == n)
+          grant_race_hits++;
+        st_presented = 0;
+        if (model.store(n, st)) begin
+          automatic exp_mis_t item;
+          item.wpa = st.wpa;
+          item.due = n + PulseSlack;
+          exp_mis.push_back(item);
+        end
+      end
+
+      // error pulses, at the event's cycle at the earliest
+      if (err_misaligned) begin
+        mis_pulses++;
+        if (exp_mis.size() == 0)
+          fail_at($sformatf("err_misaligned_o for %h with no misaligned store", err_misaligned_wpa
+                  ));
+        else begin
+          automatic exp_mis_t item = exp_mis.pop_front();
+          if (item.wpa != err_misaligned_wpa)
+            fail_at($sformatf("err_misaligned_wpa_o %h, expected %h", err_misaligned_wpa, item.wpa
+                    ));
+        end
+      end
+      if (exp_mis.size() != 0 && exp_mis[0].due < n) begin
+        fail_at($sformatf("no err_misaligned_o for the store to %h", exp_mis[0].wpa));
+        void'(exp_mis.pop_front());
+      end
+      if (err_lost) begin
+        lost_pulses++;
+        if (exp_lost.size() == 0)
+          fail_at($sformatf("err_lost_o for %h with no entry dropped", err_lost_line));
+        else begin
+          automatic exp_lost_t item = exp_lost.pop_front();
+          if (item.line != err_lost_line)
+            fail_at($sformatf("err_lost_line_o %h, expected %h", err_lost_line, item.line));
+        end
+      end
+      if (exp_lost.size() != 0 && exp_lost[0].due < n) begin
+        fail_at($sformatf("no err_lost_o for line %h", exp_lost[0].line));
+        void'(exp_lost.pop_front());
+      end
+
+      // no more grants than lock slots
+      if (model.granted_count() > NumStLocks)
+        fail_at($sformatf("%0d entries granted and not landed", model.granted_count()));
+
+      while (model.errors.size() != 0) fail(model.errors.pop_front());
+      model.prune(n);
+      full_prev = low;
+      full_high_prev = high;
+      hold_prev = hold;
+
+      // watchdogs
+      if (model.pending != 0 && n - model.last_progress > 4000) begin
+        fail_at($sformatf("no store landed for 4000 cycles, %0d pending", model.pending));
+        finish_test();
+      end
+    end
+    if (cyc > max_cycles) begin
+      fail_at("cycle watchdog");
+      finish_test();
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // CHECKS
+  task automatic step(int unsigned cycles = 1);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // stop new stores and let every entry land
+  task automatic drain(int unsigned limit = 20000);
+    int unsigned waited = 0;
+    store_source = 0;
+    bank_hold = 0;
+    op_hold = 0;
+    hold_pct = 0;
+    while ((model.pending != 0 || st_presented || st_queue.size() != 0 || exp_mis.size() != 0
+            || exp_lost.size() != 0 || !empty) && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (waited >= limit) fail_at($sformatf("not drained: %0d stores pending", model.pending));
+    step(4);
+  endtask
+
+  // every line of the pool holds its first contents with every performed store on top
+  function automatic void check_array();
+    foreach (pool[i]) begin
+      automatic logic [RowW-1:0] row = {pool[i][SetW-1:0], WayW'(way_of[pool[i]])};
+      automatic logic [LineBits-1:0] expect_data = model.image(pool[i], mem_first[row]);
+      for (int w = 0; w < NumBanks; w++) begin
+        if (mem[row][w*WordW+:WordW] != expect_data[w*WordW+:WordW]) begin
+          fail($sformatf(
+               "line %h word %0d holds %h, expected %h",
+               pool[i],
+               w,
+               mem[row][w*WordW+:WordW],
+               expect_data[w*WordW+:WordW]
+               ));
+        end
+      end
+    end
+  endfunction
+
+  task automatic finish_test();
+    check_array();
+    $display(
+        "%s seed %0d: %0d cycles, %0d stores (%0d merged), %0d ops, %0d grants, %0d landed, %0d dropped",
+        test_name, seed, cyc, stores_taken, model.merged_stores, ops_taken, grants,
+        model.landed_segs, model.dropped_segs);
+    $display(
+        "%s seed %0d: %0d misaligned and %0d lost pulses, %0d full, %0d urgent (%0d not full), %0d both-lock cycles",
+        test_name, seed, mis_pulses, lost_pulses, stop_full_cycles, urgent_cycles,
+        urgent_early_cycles, both_locks_cycles);
+    if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
+    else $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, errors);
+    $finish;
+  endtask
+
+  // ------------------------------------------------------------------------
+  // TESTS
+  `include "gl_st_buf_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 200000;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    model = new(NumSt);
+    errors = 0;
+    cyc = 0;
+    st_pct = 50;
+    misaligned_pct = 0;
+    op_stop_pct = 20;
+    grant_weight = 6;
+    wait_weight = 2;
+    retry_weight = 2;
+    res_extra = 3;
+    wake_max = 40;
+    wake_err_pct = 0;
+    bank_gnt_pct = 70;
+    hold_pct = 0;
+    word_span = 8;
+    bank_hold = 0;
+    op_hold = 0;
+    store_source = 0;
+    race_pct = 0;
+    urgent_exact = 0;
+    st_presented = 0;
+    st_valid = 0;
+    st = '0;
+    hold = 0;
+    res_valid = 0;
+    res = '0;
+    wake = '0;
+    wake_err = '0;
+    op_stop = 0;
+    bank_dice = 0;
+    bank_rdata = '0;
+    fwd_wpa = '0;
+    // SRAM contents are never reset
+    foreach (mem[i]) begin
+      mem[i] = rand_line_data();
+      mem_first[i] = mem[i];
+    end
+    make_pool(6, 3);
+
+    // a falling edge, so the asynchronous reset acts before the first clock
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    run_test(test_name);
+    drain();
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,185 @@
+// Lock slots of granted store buffer entries and their read-modify-write on the data banks.
+module gl_st_buf_rmw
+  import gl_pkg::*;
+#(
+  localparam int unsigned RowW = SetW + WayW,
+  localparam int unsigned LockCountW = $clog2(NumStLocks + 1)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // GRANTS
+  input logic                 grant_i,
+  input logic [   StBufW-1:0] grant_entry_i,
+  input logic [     WayW-1:0] grant_way_i,
+  input logic [    LineW-1:0] grant_line_i,
+  input logic [LineBytes-1:0] grant_mask_i,
+
+  // HEAD ENTRY
+  output logic [    StBufW-1:0] head_entry_o,
+  input  logic [ LineBytes-1:0] head_mask_i,
+  input  logic [  LineBits-1:0] head_data_i,
+  output logic                  landed_o,
+  output logic [LockCountW-1:0] locks_used_o,
+
+  // LINE LOCKS
+  output logic [NumStLocks-1:0]            lock_valid_o,
+  output logic [NumStLocks-1:0][LineW-1:0] lock_line_o,
+  output logic [NumStLocks-1:0][ WayW-1:0] lock_way_o,
+
+  // DATA ARRAY
+  output logic                           bank_req_o,
+  output logic                           bank_write_o,
+  output logic                           read_refused_o,  // the last read request was not granted
+  output logic [    RowW-1:0]            bank_row_o,
+  output logic [NumBanks-1:0]            bank_sel_o,
+  output logic [NumBanks-1:0][WordW-1:0] bank_wdata_o,
+  input  logic                           bank_gnt_i,
+  input  logic [NumBanks-1:0][WordW-1:0] bank_rdata_i
+);
+
+  localparam int unsigned SlotW = $clog2(NumStLocks);
+
+  // SLOTS
+  // Slots fill and drain in grant order, so the head is always the oldest grant.
+  logic [NumStLocks-1:0]               slot_valid_q;
+  logic [NumStLocks-1:0][  StBufW-1:0] slot_entry_q;
+  logic [NumStLocks-1:0][    WayW-1:0] slot_way_q;
+  logic [NumStLocks-1:0][   LineW-1:0] slot_line_q;
+  logic [NumStLocks-1:0][NumBanks-1:0] slot_partial_q;  // words to read before the write
+  logic [NumStLocks-1:0][NumBanks-1:0] slot_touched_q;  // words to write
+  logic [     SlotW-1:0]               head_q;
+  logic [     SlotW-1:0]               tail_q;
+
+  logic                                read_done_q;  // the head's read has been granted
+  logic                                read_back_q;  // its read data is on bank_rdata_i
+  logic                                read_refused_q;
+  logic [  NumBanks-1:0][   WordW-1:0] read_hold_q;
+
+  logic                                head_valid;
+  logic                                need_read;
+  logic [  NumBanks-1:0]               grant_partial;
+  logic [  NumBanks-1:0]               grant_touched;
+
+  // WORD CLASSES
+  always_comb begin
+    for (int unsigned w = 0; w < NumBanks; w++) begin
+      grant_touched[w] = |grant_mask_i[w*8+:8];
+      grant_partial[w] = grant_touched[w] & ~&grant_mask_i[w*8+:8];
+    end
+  end
+
+  // BANK REQUEST
+  assign head_valid     = slot_valid_q[head_q];
+  assign need_read      = slot_partial_q[head_q] != '0 && !read_done_q;
+
+  assign bank_req_o     = head_valid;
+  assign bank_write_o   = !need_read;
+  assign bank_row_o     = {slot_line_q[head_q][SetW-1:0], slot_way_q[head_q]};
+  assign bank_sel_o     = need_read ? slot_partial_q[head_q] : slot_touched_q[head_q];
+  assign landed_o       = head_valid && !need_read && bank_gnt_i;
+  assign head_entry_o   = slot_entry_q[head_q];
+
+  // A granted read waits on a locked line, so after one refusal it ranks above
+  // the load pipes' reads. Loads lose at most one cycle to it.
+  assign read_refused_o = read_refused_q;
+
+  // MERGE
+  // Read data is used straight from the banks in the cycle it returns and
+  // from read_hold_q when the write has to wait.
+  always_comb begin
+    for (int unsigned w = 0; w < NumBanks; w++) begin
+      for (int unsigned k = 0; k < 8; k++) begin
+        bank_wdata_o[w][k*8+:8] = head_mask_i[w*8+k] ? head_data_i[(w*8+k)*8+:8] :
+            read_back_q ? bank_rdata_i[w][k*8+:8] : read_hold_q[w][k*8+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_back_q) read_hold_q <= bank_rdata_i;
+  end
+
+  // SLOT STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q   <= '0;
+      slot_entry_q   <= '0;
+      slot_way_q     <= '0;
+      slot_line_q    <= '0;
+      slot_partial_q <= '0;
+      slot_touched_q <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      read_done_q    <= 1'b0;
+      read_back_q    <= 1'b0;
+      read_refused_q <= 1'b0;
+    end else begin
+      read_back_q    <= head_valid && need_read && bank_gnt_i;
+      read_refused_q <= head_valid && need_read && !bank_gnt_i;
+
+      if (head_valid && need_read && bank_gnt_i) read_done_q <= 1'b1;
+
+      if (landed_o) begin
+        slot_valid_q[head_q] <= 1'b0;
+        head_q               <= head_q + 1'b1;
+        read_done_q          <= 1'b0;
+      end
+
+      if (grant_i) begin
+        slot_valid_q[tail_q]   <= 1'b1;
+        slot_entry_q[tail_q]   <= grant_entry_i;
+        slot_way_q[tail_q]     <= grant_way_i;
+        slot_line_q[tail_q]    <= grant_line_i;
+        slot_partial_q[tail_q] <= grant_partial;
+        slot_touched_q[tail_q] <= grant_touched;
+        tail_q                 <= tail_q + 1'b1;
+      end
+    end
+  end
+
+  // LOCKS
+  assign lock_valid_o = slot_valid_q;
+  assign lock_line_o  = slot_line_q;
+  assign lock_way_o   = slot_way_q;
+
+  always_comb begin
+    locks_used_o = '0;
+    for (int unsigned s = 0; s < NumStLocks; s++) begin
+      locks_used_o += LockCountW'(slot_valid_q[s]);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  if (NumStLocks != 2 ** SlotW) begin : g_slot_check
+    $error("the slot pointers wrap only for a power of two");
+  end
+
+  a_grant_slot_free :
+  assert property (disable iff (!rst_ni) grant_i |-> !slot_valid_q[tail_q]);
+
+  a_grant_writes :
+  assert property (disable iff (!rst_ni) grant_i |-> grant_touched != '0);
+
+  a_slots_in_order :
+  assert property (disable iff (!rst_ni) !head_valid |-> slot_valid_q == '0);
+
+  a_back_after_read :
+  assert property (disable iff (!rst_ni) read_back_q |-> head_valid && read_done_q && !need_read);
+
+  a_bank_stable :
+  assert property (disable iff (!rst_ni) bank_req_o && !bank_gnt_i |=> bank_req_o && $stable(
+      {bank_write_o, bank_row_o, bank_sel_o}
+  ));
+
+  a_write_known :
+  assert property (disable iff (!rst_ni) bank_req_o && bank_write_o |-> !$isunknown(
+      {bank_row_o, bank_sel_o, head_mask_i}
+  ));
+`endif
+
+endmodule
