@@ -716,10 +716,14 @@ writes 1 to it. A set and a clear of the same bit in one cycle leave it set.
 The exact cycle is not specified, so tests read ``ERR_STATUS`` after the
 traffic that caused the error has drained.
 
-``ERR_ADDR`` captures an error only while ``VALID`` is 0, and clearing
-``VALID`` lets it capture the next one. When errors with an address arrive in
-one cycle, the one with the lower cause bit is recorded. ``PROTOCOL`` records
-no address, because the offending flit need not carry one.
+``ERR_ADDR`` holds the first error with an address. It captures one while
+``VALID`` is 0 and in the cycle of a write that clears ``VALID``, and keeps
+its value otherwise. When errors with an address arrive in one cycle, the one
+with the lower cause bit is recorded. ``PROTOCOL`` records no address, because
+the offending flit need not carry one.
+
+Writing 1 to ``VALID`` in a cycle with no such error clears the whole
+register, so ``ERR_ADDR`` reads 0 whenever ``VALID`` is 0.
 
 Dirty data that the home drops when this cache is reset is not recorded here,
 because the reset clears these registers. The home reports it.

@@ -242,39 +242,133 @@ module gl_l1d
   logic                coh_err_proto;
 
 
-  // UNITS NOT YET BUILT
-  // The store buffer, the atomic unit and the register file are not in this
-  // release: their channels stay stopped, and the way predictor is enabled.
+  // REGISTER FILE WIRES
   logic                             wp_enable;
+  logic [4:0]                       lr_hold;
+  logic                             flush_start;
+  logic                             err_proto;
+
+  // STORE PATH WIRES
   logic [NumPipes-1:0][  PaW-1:3]   fwd_wpa;
   logic [NumPipes-1:0][      7:0]   fwd_mask;
   logic [NumPipes-1:0][WordW-1:0]   fwd_data;
+  logic                             st_op_valid;
+  gl_st_op_t                        st_op;
+  logic                             st_op_stop;
+  logic                             st_res_valid;
+  gl_st_res_t                       st_res;
+  logic                             perm_valid;
+  gl_miss_req_t                     perm_req;
+  gl_miss_res_e                     perm_res;
+  logic [NumStLocks-1:0]            st_lock_valid;
+  logic [NumStLocks-1:0][LineW-1:0] st_lock_line;
+  logic [NumStLocks-1:0][ WayW-1:0] st_lock_way;
+  logic [NumLocks-1:0]              lock_valid;
+  logic [NumLocks-1:0][LineW-1:0]   lock_line;
+  logic [NumLocks-1:0][ WayW-1:0]   lock_way;
+  logic                             st_bank_req;
+  logic                             st_bank_write;
+  logic [RowW-1:0]                  st_bank_row;
+  logic [NumBanks-1:0]              st_bank_sel;
+  logic [NumBanks-1:0][WordW-1:0]   st_bank_wdata;
+  logic                             st_bank_urgent;
   logic                             st_bank_gnt;
-  logic [WordW-1:0]                 st_bank_rdata;
+  logic [NumBanks-1:0][WordW-1:0]   st_bank_rdata;
+  logic                             err_lost;
+  logic [LineW-1:0]                 err_lost_line;
+  logic                             err_misaligned;
+  logic [PaW-1:3]                   err_misaligned_wpa;
+  logic [NumFb-1:0][UtagW-1:0]      fb_utag;
+
+  // UNITS NOT YET BUILT
+  // The atomic unit is not in this release: its channels stay stopped and its
+  // line locks stay free.
   logic                             amo_bank_gnt;
   logic [WordW-1:0]                 amo_bank_rdata;
-  gl_miss_res_e                     perm_res;
 
-  assign wp_enable       = 1'b1;
-  assign fwd_mask        = '0;
-  assign fwd_data        = '0;
-  assign st_stop_o       = 1'b1;
   assign amo_req_stop_o  = 1'b1;
   assign amo_rsp_valid_o = 1'b0;
   assign amo_rsp_o       = '0;
-  assign reg_req_stop_o  = 1'b1;
-  assign reg_rsp_valid_o = 1'b0;
-  assign reg_rsp_o       = '0;
-  assign sb_empty_o      = 1'b1;
-  assign err_irq_o       = 1'b0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{st_valid_i, st_i, amo_req_valid_i, amo_req_i, amo_rsp_stop_i,
-                           reg_req_valid_i, reg_req_i, reg_rsp_stop_i, fwd_wpa, st_bank_gnt,
-                           st_bank_rdata, amo_bank_gnt, amo_bank_rdata, perm_res, st_wake,
-                           st_wake_err, amo_wake, amo_wake_err, mshr_busy, err_fill,
-                           err_fill_line, mshr_err_proto, fab_err_proto, coh_err_proto,
-                           link_up, vb_busy, snp_wait};
+  assign unused_inputs = ^{amo_req_valid_i, amo_req_i, amo_rsp_stop_i, amo_bank_gnt,
+                           amo_bank_rdata, amo_wake, amo_wake_err, mshr_busy, vb_busy,
+                           lr_hold, flush_start, snp_wait};
+
+  // REGISTERS
+  assign err_proto = mshr_err_proto | fab_err_proto | coh_err_proto;
+
+  gl_amo_regs #(
+    .Cfg      (Cfg),
+    .reg_req_t(reg_req_t),
+    .reg_rsp_t(reg_rsp_t)
+  ) u_regs (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .reg_req_valid_i     (reg_req_valid_i),
+    .reg_req_i           (reg_req_i),
+    .reg_req_stop_o      (reg_req_stop_o),
+    .reg_rsp_valid_o     (reg_rsp_valid_o),
+    .reg_rsp_o           (reg_rsp_o),
+    .reg_rsp_stop_i      (reg_rsp_stop_i),
+    .wp_enable_o         (wp_enable),
+    .lr_hold_o           (lr_hold),
+    .flush_start_o       (flush_start),
+    .flush_busy_i        (1'b0),
+    .sb_empty_i          (sb_empty_o),
+    .link_up_i           (link_up),
+    .err_proto_i         (err_proto),
+    .err_fill_i          (err_fill),
+    .err_fill_line_i     (err_fill_line),
+    .err_lost_i          (err_lost),
+    .err_lost_line_i     (err_lost_line),
+    .err_misaligned_i    (err_misaligned),
+    .err_misaligned_wpa_i(err_misaligned_wpa),
+    .err_irq_o           (err_irq_o)
+  );
+
+  // STORE BUFFER
+  gl_st_buf #(
+    .Cfg(Cfg)
+  ) u_st_buf (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .st_valid_i          (st_valid_i),
+    .st_i                (st_i),
+    .st_stop_o           (st_stop_o),
+    .hold_i              (1'b0),
+    .fwd_wpa_i           (fwd_wpa),
+    .fwd_mask_o          (fwd_mask),
+    .fwd_data_o          (fwd_data),
+    .op_valid_o          (st_op_valid),
+    .op_o                (st_op),
+    .op_stop_i           (st_op_stop),
+    .res_valid_i         (st_res_valid),
+    .res_i               (st_res),
+    .wake_i              (st_wake),
+    .wake_err_i          (st_wake_err),
+    .lock_valid_o        (st_lock_valid),
+    .lock_line_o         (st_lock_line),
+    .lock_way_o          (st_lock_way),
+    .bank_req_o          (st_bank_req),
+    .bank_write_o        (st_bank_write),
+    .bank_row_o          (st_bank_row),
+    .bank_sel_o          (st_bank_sel),
+    .bank_wdata_o        (st_bank_wdata),
+    .bank_urgent_o       (st_bank_urgent),
+    .bank_gnt_i          (st_bank_gnt),
+    .bank_rdata_i        (st_bank_rdata),
+    .empty_o             (sb_empty_o),
+    .err_lost_o          (err_lost),
+    .err_lost_line_o     (err_lost_line),
+    .err_misaligned_o    (err_misaligned),
+    .err_misaligned_wpa_o(err_misaligned_wpa)
+  );
+
+  // the store buffer's locks first, the atomic unit's after them
+  assign lock_valid = {{NumAmoLocks{1'b0}}, st_lock_valid};
+  assign lock_line  = {{NumAmoLocks{{LineW{1'b0}}}}, st_lock_line};
+  assign lock_way   = {{NumAmoLocks{{WayW{1'b0}}}}, st_lock_way};
 
   // LOAD PIPES
   for (genvar p = 0; p < NumPipes; p++) begin : g_pipe
@@ -403,9 +497,12 @@ module gl_l1d
     .s2_row_i   (s2_row),
     .s2_gnt_o   (s2_gnt),
     .s2_rdata_o (s2_rdata),
-    .st_req_i   (1'b0),
-    .st_bank_i  ('0),
-    .st_i       ('0),
+    .st_req_i   (st_bank_req),
+    .st_write_i (st_bank_write),
+    .st_row_i   (st_bank_row),
+    .st_sel_i   (st_bank_sel),
+    .st_wdata_i (st_bank_wdata),
+    .st_urgent_i(st_bank_urgent),
     .st_gnt_o   (st_bank_gnt),
     .st_rdata_o (st_bank_rdata),
     .amo_req_i  (1'b0),
@@ -430,8 +527,8 @@ module gl_l1d
     .miss_valid_i       (miss_valid),
     .miss_req_i         (miss_req),
     .miss_res_o         (miss_res),
-    .perm_valid_i       (1'b0),
-    .perm_req_i         ('0),
+    .perm_valid_i       (perm_valid),
+    .perm_req_i         (perm_req),
     .perm_res_o         (perm_res),
     .vb_valid_i         (vb_valid),
     .vb_line_i          (vb_line),
@@ -465,6 +562,7 @@ module gl_l1d
     .fb_line_o          (fb_line),
     .fb_state_o         (fb_state),
     .fb_data_o          (fb_data),
+    .fb_utag_o          (fb_utag),
     .fb_snoop_i         (fb_snoop),
     .fb_snoop_index_i   (fb_snoop_index),
     .fb_snoop_state_i   (fb_snoop_state),
@@ -480,8 +578,7 @@ module gl_l1d
     .busy_o             (mshr_busy),
     .err_fill_o         (err_fill),
     .err_fill_line_o    (err_fill_line),
-    .err_proto_o        (mshr_err_proto),
-    .err_clear_i        (1'b0)
+    .err_proto_o        (mshr_err_proto)
   );
 
   // EVICTION NOTICE ORDER
@@ -514,6 +611,14 @@ module gl_l1d
     .inst_valid_i       (inst_valid),
     .inst_i             (inst),
     .inst_stop_o        (inst_stop),
+    .st_op_valid_i      (st_op_valid),
+    .st_op_i            (st_op),
+    .st_op_stop_o       (st_op_stop),
+    .st_res_valid_o     (st_res_valid),
+    .st_res_o           (st_res),
+    .perm_valid_o       (perm_valid),
+    .perm_req_o         (perm_req),
+    .perm_res_i         (perm_res),
     .inst_done_o        (inst_done),
     .inst_done_kind_o   (inst_done_kind),
     .inst_done_index_o  (inst_done_index),
@@ -521,6 +626,7 @@ module gl_l1d
     .fb_line_i          (fb_line),
     .fb_state_i         (fb_state),
     .fb_data_i          (fb_data),
+    .fb_utag_i          (fb_utag),
     .fb_snoop_o         (fb_snoop),
     .fb_snoop_index_o   (fb_snoop_index),
     .fb_snoop_state_o   (fb_snoop_state),
@@ -561,9 +667,9 @@ module gl_l1d
     .bank_wdata_o       (coh_bank_wdata),
     .bank_gnt_i         (coh_bank_gnt),
     .bank_rdata_i       (coh_bank_rdata),
-    .lock_valid_i       ('0),
-    .lock_line_i        ('0),
-    .lock_way_i         ('0),
+    .lock_valid_i       (lock_valid),
+    .lock_line_i        (lock_line),
+    .lock_way_i         (lock_way),
     .snp_wait_o         (snp_wait),
     .evn_valid_o        (evn_valid_o),
     .evn_o              (evn_o),

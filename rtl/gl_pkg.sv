@@ -291,6 +291,7 @@ package gl_pkg;
     logic [LineW-1:0] line;
     logic             unique_req; // needs M: ReadUnique, or Upgrade from S or O
     logic             upgrade;    // line held in S or O
+    logic [UtagW-1:0] utag;       // micro-tag of the first target, written at install
     gl_tgt_t          tgt;
   } gl_miss_req_t;
 
@@ -323,6 +324,31 @@ package gl_pkg;
     logic [LineW-1:0] line;
     gl_moesi_e        grant;
   } gl_install_t;
+
+  // LINE LOCKS
+  // The store buffer and the atomic unit each present two locked or held lines
+  // to the state pipe.
+  localparam int unsigned NumStLocks  = 2;
+  localparam int unsigned NumAmoLocks = 2;
+  localparam int unsigned NumLocks    = NumStLocks + NumAmoLocks;
+
+  // store buffer entry asking the state pipe for write permission
+  typedef struct packed {
+    logic [LineW-1:0]  line;
+    logic [StBufW-1:0] entry;
+  } gl_st_op_t;
+
+  typedef enum logic [1:0] {
+    StGrant = 2'd0,               // line in M and locked for the entry's write
+    StWait  = 2'd1,               // target of an MSHR, woken by its fill or grant
+    StRetry = 2'd2                // ask again later
+  } gl_st_res_kind_e;
+
+  typedef struct packed {
+    gl_st_res_kind_e   kind;
+    logic [StBufW-1:0] entry;
+    logic [WayW-1:0]   way;       // granted way
+  } gl_st_res_t;
 
   // one bank access; row is {set, way}
   typedef struct packed {
