@@ -9,6 +9,7 @@ CC        ?= cc
 
 MODELS        := $(wildcard model/*.m)
 MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 4
 
 .PHONY: all ci lint test elab model clean format-check $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
@@ -63,7 +64,7 @@ model: $(MODELS:model/%.m=$(OUT)/model/%.pass)
 
 $(OUT)/model/%.pass: model/%.m
 	mkdir -p $(OUT)/model
-	$(RUMUR) --threads 2 --output $(OUT)/model/$*.c $<
+	$(RUMUR) --threads $(MODEL_THREADS) --output $(OUT)/model/$*.c $<
 	$(CC) -O2 -mcx16 -o $(OUT)/model/$* $(OUT)/model/$*.c -lpthread
 	@rm -f $@
 	@timeout $(MODEL_TIMEOUT) $(OUT)/model/$* > $(OUT)/model/$*.log 2>&1; \

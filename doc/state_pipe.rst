@@ -10,6 +10,31 @@ it may need downstream is reserved. The load pipes read tags and state but
 never write them, so every race between a load and a change of state is
 settled by the cycle in which T2 writes.
 
+Each stage has its own module, and ``gl_coh`` holds them together with the
+buffers, the RSP queue and the notice queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``gl_coh_admit``
+     - T0: source arbitration, replay register, snoop wait slots, RSP and REQ
+       reservations, shadow tag read
+   * - ``gl_coh_decide``
+     - T1: the T1 register, the compares of ``gl_coh_lookup`` and the
+       decision tables below
+   * - ``gl_coh_write``
+     - T2: the T2 register, tag, state and micro-tag writes, messages, store
+       results and permission misses
+   * - ``gl_coh_track``
+     - install passes of the fill buffer lines, owed data slots
+   * - ``gl_coh_buf``
+     - victim buffer, snoop data buffer, bank queue, DAT out
+   * - ``gl_coh_notice``
+     - eviction notice queue
+
 Operations
 ----------
 
@@ -35,11 +60,16 @@ Operations
    * - owed read-out
      - a way or fill buffer line that owes snoop data, once a snoop data
        buffer line is free
+   * - store permission
+     - a store buffer entry asking to write its line (``st_op_i``). It is
+       answered on ``st_res_o`` and may send a permission miss to the MSHRs.
 
-Store permission, atomics, CBOs and the flush walker are later operations of
-the same pipe. Until they are built, the line locks and LR hold windows they
-open reach ``gl_coh`` as inputs (``lock_valid_i``, ``lock_line_i``,
-``lock_way_i``), one entry per locked or held line.
+Atomics, CBOs and the flush walker are later operations of the same pipe.
+The line locks and LR hold windows of the store buffer and the atomic unit
+reach ``gl_coh`` as inputs (``lock_valid_i``, ``lock_line_i``,
+``lock_way_i``), one entry per locked or held line. Slots
+``[NumStLocks-1:0]`` belong to the store buffer and the rest to the atomic
+unit.
 
 T0: admission
 -------------
@@ -69,6 +99,8 @@ source in this list that can go is admitted.
      - a victim buffer line and a REQ slot
    * - owed read-out
      - a snoop data buffer line, in a cycle without a snoop in T1
+   * - store buffer op
+     - nothing, and only while ``snp_wait_o`` is low
 
 A notice slot is never reserved, because a full notice queue folds into one
 ``all_lines`` notice. The bank queue has an entry for every fill buffer,
@@ -184,6 +216,43 @@ A second pass whose fill buffer line owes snoop data goes back to waiting
 too. A snoop can leave owed data in the line after the pass was admitted,
 and the line must keep it until it has been copied out.
 
+A store op takes the first row of this table that matches. A way is owing
+when its tag matches and its owing flag is set, whatever its state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Line found
+     - Decision
+   * - locked or held (``lock_*_i``)
+     - StRetry
+   * - in a way in E or M, not owing
+     - StGrant with the way, and T2 writes M if the state was E
+   * - in a way in S or O, not owing
+     - permission miss with ``upgrade`` = 1
+   * - in an owing way, in the fill buffer (any state) or in the victim
+       buffer (stale entries too)
+     - StRetry
+   * - nowhere
+     - permission miss with ``upgrade`` = 0
+
+A permission miss always has ``unique_req`` = 1 and one target of kind
+``TgtStore`` whose ``id`` is the store buffer entry. Its ``utag`` is hashed
+from PA[27:12], because stores carry no virtual address. The MSHRs answer it
+in the same cycle on ``perm_res_i``, and T2 turns the answer into the result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - ``perm_res_i``
+     - Result
+   * - MissAlloc, MissMerge, MissQueue
+     - StWait (the entry is now a target of an MSHR)
+   * - MissRetry
+     - StRetry
+
 T2: writes and messages
 -----------------------
 
@@ -207,10 +276,14 @@ T2: writes and messages
      - state from the fill buffer line (a snoop may have changed it),
        micro-tag and pseudo-LRU fill, ``inst_done_o``
    * - upgrade
-     - state M, ``inst_done_o``
+     - state M, ``inst_done_o``, and the victim buffer line and REQ slot
+       reserved at T0 given back
    * - owed read-out
      - snoop read queued and owing flag cleared, or fill buffer data copied
        to the snoop data buffer
+   * - store op
+     - ``st_res_o``, and ``perm_req_o`` for a permission miss; state M for a
+       grant on a line in E
 
 Install ordering follows from the two passes. The victim is I before its
 data can be overwritten, and the fill write sits in the same bank queue
@@ -239,6 +312,14 @@ Only these stalls exist, and there are no bypasses.
 * A store or atomic locks its line from its T1 grant until its bank write
   has landed (at most 3 cycles). An LR holds its line for the programmable
   window (at most 16 cycles).
+* The store buffer registers its lock, so ``lock_valid_i`` shows a granted
+  line two cycles after the T1 grant, in the cycle after the StGrant result.
+  In the cycle between, the store is in T2 and any operation on the same set
+  in T1 goes back to T0. An operation that reaches T1 later sees the lock,
+  so a woken snoop, a victim choice or another store never passes a granted
+  store.
+* T0 admits no store op while ``snp_wait_o`` is high, and no store op needs
+  an RSP or REQ slot.
 * A snoop that meets a locked or held line waits in a slot. While any snoop
   waits, no new lock or window opens, except for an SC with a valid
   reservation on its held line.
@@ -258,12 +339,15 @@ Model
 -----
 
 ``model/gl_state_pipe.m`` is the state pipe of one set, cycle by cycle, with
-the stalls above and no others. One rule is the clock. It moves the
-operations from T0 to T2, grants the bank queue or lands a locked write, and
-counts down the hold window. The other rules are the home, the MSHRs and an
-atomic source, and at most one of them fires between two clocks. Data is a
-line name and a flag that says whether it is the latest copy, so a stale or
-misplaced copy is seen wherever it is sent.
+the admission order and stalls above and no others. One rule is the clock. It
+admits at T0, decides at T1, writes at T2, grants the bank queue or lands a
+locked write, and counts down the hold window. T0 and T1 decide on the state
+from before the clock edge, as the registers of the RTL do, so nothing that
+T2 writes is seen by T0 or T1 in the same cycle. The other rules are the
+home, the MSHRs, the store buffer and an atomic source, and at most one of
+them fires between two clocks. Data is a line name and a flag that says
+whether it is the latest copy, so a stale or misplaced copy is seen wherever
+it is sent.
 
 .. list-table::
    :header-rows: 1
@@ -279,8 +363,35 @@ misplaced copy is seen wherever it is sent.
      - 1, 1
    * - reads in MSHRs and the fill buffer
      - 2
-   * - hold window, lock
-     - 4 cycles, 3 cycles
+   * - store buffer requests, atomic requests (never both at once)
+     - 1, 1
+   * - hold window, lock, ``InstPassLimit``
+     - 4 cycles, 3 cycles, 8 snoops
+
+T0 follows the RTL in these details.
+
+* A second pass may go in a cycle in which T2 writes a row.
+* A second pass that was refused goes ahead of the install channel in the
+  next cycle.
+* The install channel offers any waiting fill or granted upgrade, because the
+  round robin of the MSHRs is left free. An upgrade takes a victim buffer
+  line as a fill does.
+* New snoops stand back once ``InstPassLimit`` of them went ahead of a
+  waiting install.
+* The owed read-out is skipped in a cycle with a snoop in T1.
+* The store buffer and the atomic source send no request while a snoop waits
+  in a slot, except an SC with its reservation on its held line. T1 then
+  grants without looking at the wait slots, and the lock is seen from the
+  cycle after T2.
+
+T1 decides a store request in this order.
+
+#. A locked or held line is retried (StRetry).
+#. A line in E or M that owes nothing is granted (StGrant), and T2 writes M.
+#. A line in S or O that owes nothing asks the MSHRs for an Upgrade.
+#. A line that owes data, or sits in the fill or victim buffer, is retried.
+#. A missing line goes to the MSHRs, which take the store as a target, refuse
+   it while its line is in a buffer, or open a ReadUnique.
 
 It checks the following.
 
@@ -294,6 +405,8 @@ It checks the following.
 * SnpData and WbData carry the latest data.
 * An Upgrade is answered with Comp only while the line is still in S or O,
   so a line with an open Upgrade is never a victim.
+* A victim buffer line reserved in T0 belongs to a fill or upgrade that is
+  still in the pipe.
 * An SC admitted while its window is open succeeds.
 * A snoop waits in a slot for at most the hold window and one lock.
 * Every case below is reached (``cover``): a snoop waits, an operation goes
@@ -302,24 +415,22 @@ It checks the following.
   is open, an SC is admitted inside its window, a Comp is installed, and two
   installs are between their passes.
 
-It leaves out the following, to stay under five minutes.
+It leaves out the following, to stay near five minutes.
 
 * Loads. Their side is the fill and victim buffer compare, which the model
   has as the rule that a read waits while its line is in either buffer.
 * The eviction notice queue and its order against load responses.
 * CBOs, WriteClean and the flush walker.
-* Stores. An SC locks its line exactly as a store does, so the store source
-  is switched off (``Stores``).
 * More than one open snoop. Snoops to other sets appear only as users of the
   snoop data buffer, which they take while a snoop of this set is queued.
-  With one open snoop the next one cannot arrive before the replay register
-  has put a bounced install through, so the model cannot show installs
-  starving behind snoops. It has the install turn with a limit of one
-  snoop, so the checks above hold with the turn, and the starvation itself
-  is covered by the ``same_set_snoop_flood`` tests of the top-level
-  testbench.
-* Second passes in a row-write cycle. The model admits nothing in that
-  cycle.
+  With one open snoop the next one cannot arrive before a bounced install has
+  gone through the replay register, so the pass counter never gets past one
+  and the model cannot show installs starving behind snoops. That case is covered by the unit test ``coh_snoop_flood`` and the
+  ``same_set_snoop_flood`` tests of the top-level testbench.
+* REQ slots. The reservation count of the fabric port's queue is not
+  modelled, so no REQ slot is ever short.
+* The store buffer's back-off. A retried store may ask again in the next
+  cycle, which only makes retries more frequent.
 * SnpInvalid. In the pipe it takes the same path as SnpUnique and only drops
   the data flag, and the home sends it only where another holder keeps the
   data, which this one-cache model cannot show.
@@ -330,10 +441,9 @@ It leaves out the following, to stay under five minutes.
 * Early landing. A locked write lands at the latest cycle (``EarlyLanding``).
 * Other requesters of the banks. The bank queue is granted in every cycle in
   which no locked write lands.
-* Progress beyond the snoop bound. We stopped the liveness form (a quiet
-  state is reachable from every state) after it had run several times as
-  long as the state search, so install and victim buffer progress is covered
-  by the testbench instead.
+* Progress beyond the snoop bound. The liveness form (a quiet state is
+  reachable from every state) ran several times as long as the state search,
+  so install and victim buffer progress is covered by the testbench instead.
 
 Counterexamples
 ---------------
@@ -353,15 +463,18 @@ the matching rule is taken out of the RTL.
    * - ``RowStall``
      - An install's T2 writes the row in the cycle in which a second install
        to the set reads it. The second install writes the old tag back over
-       the first one's way.
+       the first one's way. This needs two victim buffer lines (see below).
      - ``coh_same_set``
    * - ``SameSetReturn``
-     - An LR in T1 reads the state of a line whose second pass is in T2, sees
-       I, and asks for an Upgrade of a line that is already in E.
+     - A SnpUnique in T1 finds its line in the fill buffer while the line's
+       second pass is in T2 with the granted M. The snoop answers I with the
+       data, and the second pass still writes M, so the way holds a line
+       that the home no longer lists.
      - ``coh_same_set``
    * - ``LockLine``
-     - A SnpShared passes the line of a granted SC before the SC's write has
-       landed. The old data is sent, and the write lands in a line in O.
+     - A SnpShared passes the line of a granted store before the store's
+       write has landed. The old data is sent, and the write lands in a line
+       in O.
      - ``coh_lock_wait``
    * - ``HoldLine``
      - A snoop on the reserved line goes ahead while the window is open and
@@ -369,46 +482,73 @@ the matching rule is taken out of the RTL.
      - ``coh_lock_wait`` (held lines arrive as lock inputs)
    * - ``KeepUpgrade``
      - An install takes a line in S with an open Upgrade as its victim, and
-       Comp then arrives for a line that is gone.
+       the home then answers the Upgrade of a line that is gone.
      - ``coh_upgrade_not_victim``
    * - ``VictimFirst``
-     - The fill write lands before the victim read, and WbData carries the
-       new line's data.
+     - The fill write lands before the victim read. The victim buffer takes
+       the new line's data, and the dirty line's data is lost.
      - ``coh_evict``
    * - ``StateAfterData``
      - The new state is written by the first pass. The way is valid while
        the line is still in the fill buffer, before its data has landed.
      - ``coh_fill_buffer_snoop``
+   * - ``UpgradeRelease``
+     - A load miss installs a line in S, a store to it sends an Upgrade, and
+       Comp is admitted from the install channel with a victim buffer line
+       reserved. T2 writes M and never frees that line. Once every victim
+       buffer line is lost this way, no fill or upgrade is admitted again.
+     - none yet
    * - (none)
      - A snoop leaves owed data in a fill buffer line whose second pass is
        already in the pipe, and the pass frees the line together with the
        data. The second pass check in T1 was added for this.
      - ``coh_second_pass_snoop``
 
-``SnoopBlocksNew`` gives no error at this size. A longer wait needs a
-second lock owner that opens a new lock ahead of the woken snoop, and the one
-atomic source cannot, because the woken snoop goes first in T0. The rule is
-kept by the lock owners through ``snp_wait_o``, so its tests belong to the
-store buffer and the atomic unit.
+``RowStall`` gives no error at the committed size. A first pass holds the
+only victim buffer line until its T2, so no other first pass can read the
+row in the cycle it is written. With ``NumVict`` set to 2 (and
+``BankQDepth`` to 5) the model stops at the error above after 12,621 states.
+
+``UpgradeRelease`` is the rule that T2 of an upgrade frees the victim buffer
+line and the REQ slot that it reserved in T0, as a fill with a clean victim
+does. Without it the reservations leak one per upgrade, and the install
+channel stops for good after as many upgrades as there are victim buffer
+lines (4 in the large build, 2 in the small one).
+
+``SnoopBlocksNew`` changes nothing at this size. With ``UpgradeRelease`` on,
+the run without it reaches the same 8,639,504 states. A snoop waits only on the lock or hold
+window of the one request that the store buffer and the atomic source have
+open, so no other request is ready while it waits, except the SC that may
+pass it.
 
 Runs
 ----
 
-Two threads on a shared machine, rumur and ``cc -O2 -mcx16`` as in ``make
-model``.
+Four threads on a shared machine, rumur and ``cc -O2 -mcx16`` as in ``make
+model``, with a load of about 8 from other jobs. The wall time is that of the
+search, and the CPU time includes the compilation. On a machine with a load of
+about 20 the same search took 835 s. The state count at an error changes from
+run to run, because the threads reach it in a different order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 36 16 16 16 16
 
    * - Run
      - States
      - Rules fired
-     - Time
-   * - as kept
-     - 4,148,824
-     - 24,514,578
-     - 159 s
+     - Wall time
+     - CPU time
+   * - as kept, ``make model``
+     - 8,639,504
+     - 51,960,767
+     - 238 s
+     - 862 s
+   * - ``UpgradeRelease`` off
+     - 44,572 (error)
+     - 175,666
+     - 6 s
+     - 3 s
 
 Rules for the neighbouring units
 --------------------------------
@@ -420,6 +560,10 @@ Rules for the neighbouring units
   and every line held by an LR window on ``lock_valid_i``, ``lock_line_i``
   and ``lock_way_i``, and open no new lock or window while ``snp_wait_o`` is
   high, except for an SC with a valid reservation on its held line.
-* The micro-tag written by the second pass is hashed from PA[27:12], because
-  ``gl_install_t`` carries no virtual page bits. A load whose virtual bits
-  differ mispredicts once and trains it.
+* The second pass writes the micro-tag of its fill buffer line
+  (``fb_utag_i``), which the MSHR keeps from the first target of the miss.
+* The store buffer sends no second op for an entry before the result of the
+  first, and presents a granted line on its lock inputs from the cycle after
+  the StGrant result until the bank write has landed.
+* A store op is answered two cycles after it transfers, or four cycles after
+  when it goes back to T0 once. It never waits in a slot.

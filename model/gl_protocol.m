@@ -410,6 +410,7 @@ begin
   end;
 
   home[a].busy := HomeWaitAck;
+  undefine home[a].op;
   home[a].comp := false;
   home[a].buf_valid := false;
   home[a].buf_passed := false;
@@ -663,17 +664,20 @@ end;
 -- LR/SC
 ruleset c: cache_t do
 
-  -- an SC after the window closed is left out: it only fails or succeeds locally
+  -- An SC after the window closed is left out, since it only fails or
+  -- succeeds locally. An SC that may pass a waiting snoop is issued and
+  -- performed in one step, because nothing else can touch the held line in
+  -- between.
   rule "sc issue"
-    resv[c].hold & !resv[c].sc_waiting
+    resv[c].hold & !resv[c].sc_waiting & !ScPastSnoop
   ==>
   begin
     resv[c].sc_waiting := true;
   end;
 
-  -- an SC with its reservation takes the lock even while a snoop waits
+  -- an SC with its reservation writes even while a snoop waits
   rule "sc"
-    resv[c].sc_waiting & (ScPastSnoop | !Snoop_Waits(c))
+    resv[c].hold & (ScPastSnoop | (resv[c].sc_waiting & !Snoop_Waits(c)))
   ==>
   begin
     if resv[c].valid then
@@ -686,12 +690,15 @@ ruleset c: cache_t do
     resv[c].sc_waiting := false;
   end;
 
-  -- the window is long enough for an SC already issued
+  -- The window is long enough for an SC already issued. Once it has closed
+  -- no SC is issued, so the reservation is no longer read.
   rule "hold window expires"
     resv[c].hold & !resv[c].sc_waiting
   ==>
   begin
     resv[c].hold := false;
+    resv[c].valid := false;
+    undefine resv[c].addr;
   end;
 
 end;
@@ -1000,7 +1007,7 @@ cover "owed data in I" exists c: cache_t do exists a: addr_t do line[c][a].owing
 cover "fill buffer snooped" exists c: cache_t do exists a: addr_t do line[c][a].fill_valid & line[c][a].fill_state = StI end end;
 cover "Evict behind read" exists c: cache_t do exists a: addr_t do link[c][a].req_count = 2 end end;
 cover "error CompData" exists c: cache_t do exists a: addr_t do link[c][a].dat_in & link[c][a].dat_error end end;
-cover "snoop waits on hold" exists c: cache_t do Snoop_Waits(c) & resv[c].sc_waiting end;
+cover "snoop waits on hold" exists c: cache_t do Snoop_Waits(c) end;
 cover "snoop waits while the other line is open"
   exists c: cache_t do exists a: addr_t do exists b: addr_t do
     a != b & link[c][a].snp != SnpNone & Hold_On(c, a) & Open(c, b)

@@ -13,9 +13,10 @@ const
   MaxMisses  : 2;        -- reads in MSHRs and lines in the fill buffer
   HoldCycles : 4;        -- LR hold window
   LockCycles : 3;        -- grant to bank write, at most
-  Stores     : false;    -- the store source; an SC locks its line as a store does
+  Stores     : true;     -- the store buffer's permission requests
   EarlyLanding : false;  -- locked writes may land before the last cycle
   WaitBound  : HoldCycles + LockCycles + 1;   -- cycles a snoop may wait in a slot
+  InstPassLimit : 8;     -- new snoops admitted ahead of a waiting install
 
 -- STALLS, each can be switched off to reproduce its counterexample
   RowStall       : true;   -- T0 issues no read when T2 writes a row
@@ -26,6 +27,7 @@ const
   KeepUpgrade    : true;   -- a line with an open Upgrade is never a victim
   VictimFirst    : true;   -- victim read queued before the fill write
   StateAfterData : true;   -- new state written after the fill data lands
+  UpgradeRelease : true;   -- T2 of an upgrade frees its victim buffer line
 
 type
   -- ways and lines are symmetric, so the checker may permute them
@@ -75,7 +77,8 @@ type
     conv   : boolean;                 -- upgrade-to-unique conversion
   end;
 
-  FbPhaseT : enum { FbFree, FbWait, FbPipe1, FbWrite, FbReady, FbPipe2 };
+  -- FbWait is offered on the install channel, FbRetry found no victim before
+  FbPhaseT : enum { FbFree, FbWait, FbRetry, FbPipe1, FbWrite, FbReady, FbPipe2 };
   FbEntryT : record
     phase : FbPhaseT;
     line  : LineT;
@@ -182,9 +185,9 @@ var
   -- cycles the open snoop has waited in its slot
   waitAge : 0..WaitBound;
 
-  -- An install goes ahead of the next new snoop. The RTL gives the turn after
-  -- eight passed snoops; one open snoop reaches only the limit of one.
-  instTurn : boolean;
+  -- install turn and second pass wait
+  instPassed  : 0..InstPassLimit;
+  pass2Waited : boolean;
 
 -- HELPERS
 function Locked(l : LineT) : boolean;
@@ -293,6 +296,22 @@ begin
   return n;
 end;
 
+-- the compares of the store decision in T1
+function RowOwes(op : OpT) : boolean;
+begin
+  return exists w : WayT do owing[w] & op.row[w] = op.line endexists;
+end;
+
+function FbLive(l : LineT) : boolean;
+begin
+  return exists e : FbT do fb[e].phase != FbFree & fb[e].line = l & fb[e].grant != StI endexists;
+end;
+
+function VbLive(l : LineT) : boolean;
+begin
+  return exists v : VbT do vb[v].phase = VbSent & !vb[v].stale & vb[v].line = l endexists;
+end;
+
 function FreeVb() : boolean;
 begin
   for v : VbT do
@@ -393,15 +412,18 @@ end;
 procedure EvalT1(var op : OpT; vpick : WayT);
 var hit : boolean; h : WayT; found : boolean; freeS : boolean; s : SdbT;
 begin
+  -- a second pass reads no row
   hit := false;
   undefine h;
-  for w : WayT do
-    if op.row[w] = op.line & state[w] != StI then
-      assert !hit "two ways hold one line";
-      hit := true;
-      h := w;
-    endif;
-  endfor;
+  if op.kind != OpFillDone then
+    for w : WayT do
+      if op.row[w] = op.line & state[w] != StI then
+        assert !hit "two ways hold one line";
+        hit := true;
+        h := w;
+      endif;
+    endfor;
+  endif;
 
   if op.kind = OpSnoop then
     if (LockLine & Locked(op.line)) | Held(op.line) then
@@ -513,7 +535,24 @@ begin
     return;
   endif;
 
-  -- stores and atomics
+  -- store permission
+  if op.kind = OpStore then
+    if (LockLine & Locked(op.line)) | Held(op.line) then
+      op.res := ResRetry;
+    elsif hit & (state[h] = StE | state[h] = StM) & !owing[h] then
+      op.res := ResGo;
+      op.way := h;
+    elsif hit & !owing[h] then
+      op.res := ResMiss;
+    elsif hit | RowOwes(op) | FbLive(op.line) | VbLive(op.line) then
+      op.res := ResRetry;
+    else
+      op.res := ResMiss;
+    endif;
+    return;
+  endif;
+
+  -- atomics
   if !hit then
     if op.kind = OpSc then op.res := ResFail; else op.res := ResMiss; endif;
     return;
@@ -531,29 +570,7 @@ begin
     op.res := ResRetry;
     return;
   endif;
-  if SnoopBlocksNew & SnoopWaits() & !(op.kind = OpSc & Held(op.line)) then
-    op.res := ResRetry;
-    return;
-  endif;
   op.res := ResGo;
-  if op.kind = OpStore then
-    stLock.valid := true;
-    stLock.line := op.line;
-    stLock.way := h;
-    stLock.age := 0;
-  elsif op.kind = OpSc then
-    amLock.valid := true;
-    amLock.line := op.line;
-    amLock.way := h;
-    amLock.age := 0;
-    resv := false;
-    undefine resvLine;
-    hold := 0;
-  else
-    resv := true;
-    resvLine := op.line;
-    hold := HoldCycles;
-  endif;
 end;
 
 -- T2
@@ -562,6 +579,7 @@ var e : BqEntryT; vbi : VbT;
 begin
   if op.kind = OpSnoop then
     snp[op.line].phase := SpAnswered;
+    undefine snp[op.line].kind;
     snp[op.line].rsp := true;
     snp[op.line].dat := op.data;
     -- the home applies the answer before it acts on the line again
@@ -613,7 +631,7 @@ begin
       return;
     endif;
     if op.res = ResRetry then
-      fb[op.fb].phase := FbWait;
+      fb[op.fb].phase := FbRetry;
       undefine vb[op.vb];
       vb[op.vb].phase := VbFree;
       return;
@@ -682,6 +700,10 @@ begin
     state[op.way] := StM;
     undefine mshr[op.line];
     mshr[op.line].kind := MsNone;
+    if UpgradeRelease then
+      undefine vb[op.vb];
+      vb[op.vb].phase := VbFree;
+    endif;
     return;
   endif;
 
@@ -704,12 +726,31 @@ begin
   endif;
 
   -- stores and atomics
+  -- A granted line is locked from the cycle after T2, as the lock owners
+  -- register it. Its age counts from the T1 grant.
   if op.res = ResGo then
     if op.kind = OpLr then
+      resv := true;
+      resvLine := op.line;
+      hold := HoldCycles;
       am.phase := PhLrDone;
+    elsif op.kind = OpStore then
+      state[op.way] := StM;
+      stLock.valid := true;
+      stLock.line := op.line;
+      stLock.way := op.way;
+      stLock.age := 1;
+      st.phase := PhLock;
     else
       state[op.way] := StM;
-      if op.kind = OpStore then st.phase := PhLock; else am.phase := PhLock; endif;
+      amLock.valid := true;
+      amLock.line := op.line;
+      amLock.way := op.way;
+      amLock.age := 1;
+      resv := false;
+      undefine resvLine;
+      hold := 0;
+      am.phase := PhLock;
     endif;
   elsif op.res = ResFail then
     resv := false;
@@ -719,6 +760,21 @@ begin
     am.phase := PhIdle;
   elsif op.res = ResRetry then
     if op.kind = OpStore then st.phase := PhReady; else am.phase := PhReady; endif;
+  elsif op.kind = OpStore then
+    -- the MSHRs take a target, refuse a line in a buffer, or open a read
+    if mshr[op.line].kind != MsNone then
+      st.phase := PhWait;
+    elsif FbHas(op.line) | VbHas(op.line) then
+      st.phase := PhReady;
+    else
+      if WayHas(op.line) then
+        mshr[op.line].kind := MsUpg;
+      else
+        mshr[op.line].kind := MsRead;
+      endif;
+      mshr[op.line].uniq := true;
+      st.phase := PhWait;
+    endif;
   else
     if mshr[op.line].kind = MsNone & !FbHas(op.line) & !VbHas(op.line) then
       if WayHas(op.line) then
@@ -728,7 +784,7 @@ begin
       endif;
       mshr[op.line].uniq := true;
     endif;
-    if op.kind = OpStore then st.phase := PhWait; else am.phase := PhWait; endif;
+    am.phase := PhWait;
   endif;
 end;
 
@@ -745,8 +801,33 @@ begin
   src.phase := PhIdle;
 end;
 
+procedure TakeVb(var op : OpT);
+var done : boolean;
+begin
+  done := false;
+  for v : VbT do
+    if !done & vb[v].phase = VbFree then
+      vb[v].phase := VbResv;
+      op.vb := v;
+      done := true;
+    endif;
+  endfor;
+end;
+
+-- the install channel offers a new fill or a granted upgrade, in any order
+function OfferOk(o : 0..NumFill) : boolean;
+var any : boolean;
+begin
+  any := (exists e : FbT do fb[e].phase = FbWait endexists)
+         | (exists l : LineT do mshr[l].kind = MsComp endexists);
+  if !any then return o = 0; endif;
+  if o = NumFill then return exists l : LineT do mshr[l].kind = MsComp endexists; endif;
+  return fb[o].phase = FbWait;
+end;
+
 -- CLOCK
-ruleset gnt : boolean; landSt : boolean; landAm : boolean; sp : LineT; vpick : WayT do
+ruleset gnt : boolean; landSt : boolean; landAm : boolean; sp : LineT; vpick : WayT;
+        offer : 0..NumFill do
 rule "clock"
   -- choices that cannot matter in this state are fixed, to save rule firings
   -- the bank queue is granted in every cycle without a locked write
@@ -755,6 +836,7 @@ rule "clock"
   & (landAm -> (EarlyLanding & amLock.valid & amLock.age >= 2 & amLock.age < LockCycles))
   & (snp[sp].phase = SpQueued | !exists q : LineT do snp[q].phase = SpQueued endexists)
   & ChoiceOk(vpick)
+  & OfferOk(offer)
 ==>
 var
   rowNow : array [WayT] of LineT;
@@ -768,24 +850,234 @@ var
   storeLands : boolean;
   resvSdb : boolean;
   s : SdbT;
+  open : boolean;
+  wakeReq : boolean;
+  snoopValid : boolean;
+  snoopOk : boolean;
+  pass2Req : boolean;
+  instValid : boolean;
+  retryReq : boolean;
+  fillRoom : boolean;
   instWant : boolean;
-  instTook : boolean;
-  snoopTook : boolean;
-  tookEarlier : boolean;
+  instWait : boolean;
+  instOk : boolean;
+  snoopWait : boolean;
+  tookSnoop : boolean;
+  tookPass2 : boolean;
+  tookInst : boolean;
 begin
   rowNow := tags;
   rowWrite := t2.valid & t2.kind = OpFill & t2.res = ResGo;
+  bounce := t1.valid & SameSetReturn & t2.valid;
   ClearOp(next1);
   ClearOp(next2);
 
-  -- T1
-  bounce := false;
-  if t1.valid then
-    if SameSetReturn & t2.valid then
-      bounce := true;
+  -- T0 ADMISSION
+  -- T0 runs first, so that it decides on the state before this edge, as the
+  -- registers of the RTL do.
+  open := !(RowStall & rowWrite) & !bounce;
+  wakeReq := exists l : LineT do
+               snp[l].phase = SpWait & !(LockLine & Locked(l)) & !Held(l) endexists;
+  snoopValid := snp[sp].phase = SpQueued;
+  pass2Req := exists e : FbT do fb[e].phase = FbReady & !fb[e].owe endexists;
+  instValid := (exists e : FbT do fb[e].phase = FbWait endexists)
+               | (exists l : LineT do mshr[l].kind = MsComp endexists);
+  retryReq := exists e : FbT do fb[e].phase = FbRetry endexists;
+  fillRoom := FreeVb();
+  instWant := pass2Req | ((instValid | retryReq) & fillRoom);
+  instWait := pass2Req | instValid | retryReq;
+  snoopOk := open & !replay.valid & !wakeReq & rspUsed < RspDepth
+             & !(instPassed = InstPassLimit & instWant);
+  instOk := open & !replay.valid & !wakeReq & !(snoopValid & snoopOk)
+            & !(pass2Req & pass2Waited) & fillRoom;
+  snoopWait := SnoopWaits();
+
+  took := false;
+  tookSnoop := false;
+  tookPass2 := false;
+  tookInst := false;
+
+  if open & replay.valid then
+    next1 := replay;
+    ClearOp(replay);
+    took := true;
+  endif;
+
+  -- woken snoops, then new snoops
+  if open & !took & wakeReq then
+    for l : LineT do
+      if !took & snp[l].phase = SpWait & !(LockLine & Locked(l)) & !Held(l) then
+        ClearOp(c);
+        c.valid := true;
+        c.kind := OpSnoop;
+        c.line := l;
+        c.snp := snp[l].kind;
+        snp[l].phase := SpPipe;
+        next1 := c;
+        took := true;
+      endif;
+    endfor;
+  endif;
+  if !took & snoopValid & snoopOk then
+    ClearOp(c);
+    c.valid := true;
+    c.kind := OpSnoop;
+    c.line := sp;
+    c.snp := snp[sp].kind;
+    snp[sp].phase := SpPipe;
+    rspUsed := rspUsed + 1;
+    next1 := c;
+    took := true;
+    tookSnoop := true;
+  endif;
+
+  -- Second passes. A refused one goes ahead of the install channel next
+  -- cycle, and one may go in a row-write cycle, since it reads no row.
+  if !took & pass2Req
+     & ((open & (pass2Waited | !(instValid & instOk))) | (!open & rowWrite & !bounce)) then
+    for e : FbT do
+      if !took & fb[e].phase = FbReady & !fb[e].owe then
+        ClearOp(c);
+        c.valid := true;
+        c.kind := OpFillDone;
+        c.line := fb[e].line;
+        c.fb := e;
+        fb[e].phase := FbPipe2;
+        next1 := c;
+        took := true;
+        tookPass2 := true;
+      endif;
+    endfor;
+  endif;
+
+  -- Install channel, then first passes that found no victim. Each takes a
+  -- victim buffer line, an upgrade included.
+  if !took & instValid & instOk then
+    ClearOp(c);
+    c.valid := true;
+    if offer = NumFill then
+      for l : LineT do
+        if !took & mshr[l].kind = MsComp then
+          c.kind := OpUpgrade;
+          c.line := l;
+          mshr[l].kind := MsCompPipe;
+          took := true;
+        endif;
+      endfor;
     else
-      next2 := t1;
-      EvalT1(next2, vpick);
+      c.kind := OpFill;
+      c.line := fb[offer].line;
+      c.fb := offer;
+      fb[offer].phase := FbPipe1;
+      took := true;
+    endif;
+    TakeVb(c);
+    next1 := c;
+    tookInst := true;
+  endif;
+  if open & !took & retryReq & fillRoom then
+    for e : FbT do
+      if !took & fb[e].phase = FbRetry then
+        ClearOp(c);
+        c.valid := true;
+        c.kind := OpFill;
+        c.line := fb[e].line;
+        c.fb := e;
+        fb[e].phase := FbPipe1;
+        TakeVb(c);
+        next1 := c;
+        took := true;
+        tookInst := true;
+      endif;
+    endfor;
+  endif;
+
+  -- owed data read-out, skipped while T1 holds a snoop that may claim the
+  -- same snoop data buffer line
+  if open & !took & !(t1.valid & t1.kind = OpSnoop) then
+    resvSdb := false;
+    for t : SdbT do
+      if !resvSdb & sdb[t].phase = SdbFree then resvSdb := true; s := t; endif;
+    endfor;
+    if resvSdb then
+      for w : WayT do
+        if !took & owing[w] & !OwedInPipe(w) then
+          ClearOp(c);
+          c.valid := true;
+          c.kind := OpOwed;
+          c.src := SrcNone;
+          c.line := tags[w];
+          c.way := w;
+          c.sdb := s;
+          sdb[s].phase := SdbResv;
+          sdb[s].line := tags[w];
+          next1 := c;
+          took := true;
+        endif;
+      endfor;
+      for e : FbT do
+        if !took & fb[e].phase != FbFree & fb[e].owe & !OwedFbInPipe(e) then
+          ClearOp(c);
+          c.valid := true;
+          c.kind := OpOwed;
+          c.src := SrcFb;
+          c.line := fb[e].line;
+          c.fb := e;
+          c.sdb := s;
+          sdb[s].phase := SdbResv;
+          sdb[s].line := fb[e].line;
+          next1 := c;
+          took := true;
+        endif;
+      endfor;
+    endif;
+  endif;
+
+  -- Store permission, then atomics. Neither is offered while a snoop waits
+  -- in a slot, except an SC with its reservation on its held line.
+  if open & !took & Stores & st.phase = PhReady & !(SnoopBlocksNew & snoopWait) then
+    ClearOp(c);
+    c.valid := true;
+    c.kind := OpStore;
+    c.line := st.line;
+    st.phase := PhPipe;
+    next1 := c;
+    took := true;
+  endif;
+  if open & !took & am.phase = PhReady
+     & !(SnoopBlocksNew & snoopWait & !(am.sc & resv & resvLine = am.line & hold > 0)) then
+    ClearOp(c);
+    c.valid := true;
+    c.line := am.line;
+    if am.sc then
+      c.kind := OpSc;
+      c.inwin := resv & resvLine = am.line & hold > 0;
+    else
+      c.kind := OpLr;
+    endif;
+    am.phase := PhPipe;
+    next1 := c;
+    took := true;
+  endif;
+
+  if next1.valid & next1.kind != OpFillDone then
+    next1.row := rowNow;
+  endif;
+
+  -- install turn and second pass wait
+  if !instWait | tookPass2 | tookInst then
+    instPassed := 0;
+  elsif tookSnoop & instWant then
+    instPassed := instPassed + 1;
+  endif;
+  pass2Waited := pass2Req & !tookPass2;
+
+  -- T1
+  if t1.valid & !bounce then
+    next2 := t1;
+    EvalT1(next2, vpick);
+    if next2.valid & next2.kind != OpFill then
+      undefine next2.row;
     endif;
   endif;
 
@@ -841,172 +1133,6 @@ begin
     am.phase := PhReady;
   endif;
 
-  -- T0 admission in priority order
-  took := false;
-  instTook := false;
-  snoopTook := false;
-  tookEarlier := false;
-  instWant := (exists e : FbT do fb[e].phase = FbReady & !fb[e].owe endexists)
-              | (exists l : LineT do mshr[l].kind = MsComp endexists)
-              | (FreeVb() & exists e : FbT do fb[e].phase = FbWait endexists);
-  if !(RowStall & rowWrite) & !bounce then
-    if replay.valid then
-      next1 := replay;
-      ClearOp(replay);
-      took := true;
-    endif;
-
-    -- woken snoops, then new snoops
-    if !took then
-      for l : LineT do
-        if !took & snp[l].phase = SpWait & !(LockLine & Locked(l)) & !Held(l) then
-          ClearOp(c);
-          c.valid := true;
-          c.kind := OpSnoop;
-          c.line := l;
-          c.snp := snp[l].kind;
-          snp[l].phase := SpPipe;
-          next1 := c;
-          took := true;
-        endif;
-      endfor;
-    endif;
-    if !took & snp[sp].phase = SpQueued & rspUsed < RspDepth & !(instTurn & instWant) then
-      ClearOp(c);
-      c.valid := true;
-      c.kind := OpSnoop;
-      c.line := sp;
-      c.snp := snp[sp].kind;
-      snp[sp].phase := SpPipe;
-      rspUsed := rspUsed + 1;
-      next1 := c;
-      took := true;
-      snoopTook := true;
-    endif;
-
-    -- installs
-    tookEarlier := took;
-    if !took then
-      for e : FbT do
-        if !took & fb[e].phase = FbReady & !fb[e].owe then
-          ClearOp(c);
-          c.valid := true;
-          c.kind := OpFillDone;
-          c.line := fb[e].line;
-          c.fb := e;
-          fb[e].phase := FbPipe2;
-          next1 := c;
-          took := true;
-        endif;
-      endfor;
-    endif;
-    if !took then
-      for l : LineT do
-        if !took & mshr[l].kind = MsComp then
-          ClearOp(c);
-          c.valid := true;
-          c.kind := OpUpgrade;
-          c.line := l;
-          mshr[l].kind := MsCompPipe;
-          next1 := c;
-          took := true;
-        endif;
-      endfor;
-    endif;
-    if !took & FreeVb() then
-      for e : FbT do
-        if !took & fb[e].phase = FbWait then
-          ClearOp(c);
-          c.valid := true;
-          c.kind := OpFill;
-          c.line := fb[e].line;
-          c.fb := e;
-          fb[e].phase := FbPipe1;
-          for v : VbT do
-            if !took & vb[v].phase = VbFree then
-              vb[v].phase := VbResv;
-              c.vb := v;
-              took := true;
-            endif;
-          endfor;
-          next1 := c;
-        endif;
-      endfor;
-    endif;
-
-    instTook := took & !tookEarlier;
-
-    -- owed data read-out
-    if !took then
-      resvSdb := false;
-      for t : SdbT do
-        if !resvSdb & sdb[t].phase = SdbFree then resvSdb := true; s := t; endif;
-      endfor;
-      if resvSdb then
-        for w : WayT do
-          if !took & owing[w] & !OwedInPipe(w) then
-            ClearOp(c);
-            c.valid := true;
-            c.kind := OpOwed;
-            c.src := SrcNone;
-            c.line := tags[w];
-            c.way := w;
-            c.sdb := s;
-            sdb[s].phase := SdbResv;
-            sdb[s].line := tags[w];
-            next1 := c;
-            took := true;
-          endif;
-        endfor;
-        for e : FbT do
-          if !took & fb[e].phase != FbFree & fb[e].owe & !OwedFbInPipe(e) then
-            ClearOp(c);
-            c.valid := true;
-            c.kind := OpOwed;
-            c.src := SrcFb;
-            c.line := fb[e].line;
-            c.fb := e;
-            c.sdb := s;
-            sdb[s].phase := SdbResv;
-            sdb[s].line := fb[e].line;
-            next1 := c;
-            took := true;
-          endif;
-        endfor;
-      endif;
-    endif;
-
-    -- store permission, then atomics
-    if !took & st.phase = PhReady then
-      ClearOp(c);
-      c.valid := true;
-      c.kind := OpStore;
-      c.line := st.line;
-      st.phase := PhPipe;
-      next1 := c;
-      took := true;
-    endif;
-    if !took & am.phase = PhReady then
-      ClearOp(c);
-      c.valid := true;
-      c.line := am.line;
-      if am.sc then
-        c.kind := OpSc;
-        c.inwin := resv & resvLine = am.line & hold > 0;
-      else
-        c.kind := OpLr;
-      endif;
-      am.phase := PhPipe;
-      next1 := c;
-      took := true;
-    endif;
-  endif;
-
-  -- shadow row read with the T0 admission
-  if next1.valid then
-    next1.row := rowNow;
-  endif;
-
   if bounce then
     replay := t1;
     undefine replay.row;
@@ -1034,7 +1160,6 @@ begin
   t1 := next1;
   t2 := next2;
   eventDone := false;
-  instTurn := instWant & (snoopTook | (instTurn & !instTook));
 
   if !exists l : LineT do snp[l].phase = SpQueued | snp[l].phase = SpPipe
                           | snp[l].phase = SpWait endexists then
@@ -1293,7 +1418,8 @@ begin
   hold := 0;
   eventDone := false;
   waitAge := 0;
-  instTurn := false;
+  instPassed := 0;
+  pass2Waited := false;
   undefine st;
   st.phase := PhIdle;
   undefine am;
@@ -1346,6 +1472,17 @@ invariant "no lost data"
        endexists)
   endforall;
 
+
+-- a victim buffer line is reserved only for the install that took it in T0
+function HoldsVb(op : OpT; v : VbT) : boolean;
+begin
+  return op.valid & (op.kind = OpFill | op.kind = OpUpgrade) & op.vb = v;
+end;
+
+invariant "a reserved victim buffer line belongs to an install in the pipe"
+  forall v : VbT do
+    vb[v].phase = VbResv -> (HoldsVb(replay, v) | HoldsVb(t1, v) | HoldsVb(t2, v))
+  endforall;
 
 -- REACHED CASES
 cover "a snoop waits in a slot"
