@@ -547,7 +547,7 @@ module gl_coh_tb;
   wb_item_t wb_waiting[$];  // WriteBacks the home has not answered
   bit home_hold;  // the home holds its WriteBack answers
   logic [LineBits-1:0] dat_first[int unsigned];
-  logic [LineBits-1:0] exp_wb_data[int unsigned];
+  logic [LineBits-1:0] exp_wb_data[int unsigned][$];  // by txn, oldest WbGo first
 
   always @(negedge clk) begin
     rsp_stop <= !rst_n || pct() < rsp_stop_pct;
@@ -614,21 +614,6 @@ module gl_coh_tb;
         end
       end
 
-      // the home answers WriteBacks in order
-      if (!home_hold && wb_waiting.size() != 0) begin
-        automatic gl_rsp_in_flit_t answer;
-        automatic wb_item_t item = wb_waiting.pop_front();
-        answer.txn = TxnW'(item.txn);
-        if (ref_stale[item.line]) begin
-          answer.op = RspWbStale;
-        end else begin
-          answer.op = RspWbGo;
-          exp_wb_data[item.txn] = ref_data[item.line];
-        end
-        ref_loc[item.line] = LocNone;
-        wb_queue.push_back(answer);
-      end
-
       // DAT out, two beats a line
       if (dat_valid && !dat_stop) begin
         automatic int unsigned key = {dat.op == DatSnpData, dat.id};
@@ -651,11 +636,31 @@ module gl_coh_tb;
           end else begin
             wb_data_seen++;
             if (!exp_wb_data.exists(dat.id)) fail($sformatf("WbData %0d without WbGo", dat.id));
-            else if (exp_wb_data[dat.id] != line_data)
+            else if (exp_wb_data[dat.id][0] != line_data)
               fail($sformatf("WbData %0d is stale", dat.id));
-            exp_wb_data.delete(dat.id);
+            if (exp_wb_data.exists(dat.id)) begin
+              void'(exp_wb_data[dat.id].pop_front());
+              if (exp_wb_data[dat.id].size() == 0) exp_wb_data.delete(dat.id);
+            end
           end
         end
+      end
+
+      // The home answers WriteBacks in order. A victim buffer line hands its
+      // data to DAT out and may take a new WriteBack before the last beat has
+      // left, so WbData is matched to the oldest WbGo of its txn.
+      if (!home_hold && wb_waiting.size() != 0) begin
+        automatic gl_rsp_in_flit_t answer;
+        automatic wb_item_t item = wb_waiting.pop_front();
+        answer.txn = TxnW'(item.txn);
+        if (ref_stale[item.line]) begin
+          answer.op = RspWbStale;
+        end else begin
+          answer.op = RspWbGo;
+          exp_wb_data[item.txn].push_back(ref_data[item.line]);
+        end
+        ref_loc[item.line] = LocNone;
+        wb_queue.push_back(answer);
       end
 
       if (verbose) begin

@@ -139,7 +139,7 @@ module gl_st_buf_tb;
   bit op_hold;
   bit store_source;  // random stores on
   int unsigned race_pct;  // a store to a line meets its StGrant
-  bit urgent_exact;  // store reads urgent only while full
+  bit urgent_exact;  // store reads urgent only while full or after a refusal
 
   // LINE POOL
   // Lines of the test, each with its own way. Two lines of one set never share a way.
@@ -213,10 +213,9 @@ module gl_st_buf_tb;
     logic [LineW-1:0] line;
   } wake_item_t;
 
-  pipe_res_t       res_queue    [$];
-  wake_item_t      wake_list    [$];
-  longint          last_res_due;
-  gl_st_res_kind_e forced_kind  [$];  // kinds that directed tests want next
+  pipe_res_t  res_queue    [$];
+  wake_item_t wake_list    [$];
+  longint     last_res_due;
 
   // cycle of the racing store against its grant: one before, with it, or one after
   function automatic int race_offset();
@@ -226,7 +225,6 @@ module gl_st_buf_tb;
   function automatic gl_st_res_kind_e pick_kind();
     int unsigned total = grant_weight + wait_weight + retry_weight;
     int unsigned roll;
-    if (forced_kind.size() != 0) return forced_kind.pop_front();
     roll = $urandom % total;
     if (roll < grant_weight) return StGrant;
     if (roll < grant_weight + wait_weight) return StWait;
@@ -333,6 +331,7 @@ module gl_st_buf_tb;
   int unsigned stop_full_cycles;
   int unsigned urgent_cycles;
   int unsigned urgent_early_cycles;
+  bit          read_refused_prev;  // a store read was not granted in the last cycle
   int unsigned both_locks_cycles;
   int unsigned grant_race_hits;  // stores in the cycle of their line's StGrant
 
@@ -352,6 +351,7 @@ module gl_st_buf_tb;
     op_waiting = 0;
     full_prev = 0;
     full_high_prev = 0;
+    read_refused_prev = 0;
     hold_prev = hold;
     last_res_due = 0;
     bank_rdata <= '0;
@@ -380,15 +380,19 @@ module gl_st_buf_tb;
       if (low >= NumSt && full_prev >= NumSt && !bank_urgent)
         fail_at("bank_urgent_o low with the buffer full");
       // Urgency only reorders reads, so it is checked while a read is asked.
-      // Reported once a run and counted in the summary.
+      // Reported once a run and counted in the summary. A read refused in the
+      // last cycle is urgent too, so a locked line waits at most one cycle on loads.
+      if (read_refused_prev && bank_req && !bank_write && !bank_urgent)
+        fail_at("bank_urgent_o low after a refused store read");
       if (urgent_exact && bank_urgent && bank_req && !bank_write && high < NumSt
-          && full_high_prev < NumSt) begin
+          && full_high_prev < NumSt && !read_refused_prev) begin
         if (urgent_early_cycles++ == 0)
           fail_at($sformatf("bank_urgent_o high with at most %0d of %0d entries held", high, NumSt
                   ));
       end
       if (st_stop && low >= NumSt) stop_full_cycles++;
       if (bank_urgent) urgent_cycles++;
+      read_refused_prev = bank_req && !bank_write && !bank_gnt;
 
       // status
       if (model.pending != 0 && empty)
