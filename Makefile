@@ -112,7 +112,7 @@ format-check:
 
 # MUTANTS
 # A unit's rows run once its own tests pass; see dv/mutants/table.tsv.
-MUTANT_UNITS ?= cells mshr fab coh
+MUTANT_UNITS ?= cells mshr fab coh st_buf
 MUTANT_JOBS  ?= 2
 
 .PHONY: mutants
