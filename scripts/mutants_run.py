@@ -290,7 +290,7 @@ def main():
                     break
 
     # SUMMARY
-    passed = failed = 0
+    passed = failed = waived = 0
     print()
     for unit in units:
         unit_rows = [row for row in selected if row["unit"] == unit]
@@ -303,21 +303,27 @@ def main():
         if result == "killed":
             passed += 1
         elif result == "survived":
-            failed += 1
             if row["waiver"].startswith("equivalent"):
                 if prove_equivalent(source, args.work, row):
+                    waived += 1
                     print(f"survivor {row['id']} proved equivalent by eqy: {row['waiver']}")
                 else:
+                    failed += 1
                     problems.append(f"survivor {row['id']} is not proved equivalent, "
                                     f"log {args.work / (row['id'] + '_eqy') / 'eqy.log'}")
             elif row["waiver"]:
+                waived += 1
                 print(f"survivor {row['id']} waived: {row['waiver']}")
             else:
+                failed += 1
                 problems.append(f"survivor {row['id']} ({row['file']}:{row['line']}) is not waived")
         else:
+            failed += 1
             problems.append(f"{row['id']} {result}, log {args.work / row['id'] / 'mutant.log'}")
     for text in problems:
         print(text)
+    # Waived and proved survivors are neither passed nor failed.
+    print(f"{waived} survivors waived or proved equivalent")
     print(f"{passed} passed, {failed} failed")
     return 1 if problems else 0
 
