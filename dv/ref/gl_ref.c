@@ -39,6 +39,20 @@ typedef struct {
   uint8_t data[LINE_BYTES];
 } version_t;
 
+// A committed store of the core, in transfer order per line. It joins the line's coherence order
+// when data leaving the cache shows it, as part of a new version.
+#define ST_PENDING (-1)
+#define ST_DROPPED (-2)
+#define NOT_YET UINT64_MAX
+
+typedef struct {
+  uint64_t transfer;  // NOT_YET while the core still offers it
+  int word;
+  uint8_t mask;
+  uint8_t data[8];
+  int consumed;  // version that holds it, or ST_PENDING or ST_DROPPED
+} store_t;
+
 typedef struct {
   int used;
   uint64_t line;
@@ -47,6 +61,10 @@ typedef struct {
   int state[MAX_AGENTS];
   uint64_t err_fill[MAX_ERRFILLS];
   int num_err_fill;
+  store_t *stores;
+  int num_stores;
+  int cap_stores;
+  int first_live;  // stores before it are consumed or dropped
 } line_t;
 
 // LOAD QUEUE VIEW
@@ -83,6 +101,10 @@ static int verbose;
 static long errors;
 static long checked_loads;
 static long checked_states;
+static long checked_stores;
+static long performed_stores;
+static long dropped_stores;
+static uint64_t performed_before;  // every store that transferred before this cycle is performed
 
 static void fail(uint64_t cycle, const char *fmt, ...) __attribute__((format(printf, 2, 3)));
 
@@ -134,11 +156,13 @@ void gl_ref_init(int agents, int verbosity) {
   num_agents = agents;
   verbose = verbosity;
   if (num_agents > MAX_AGENTS) num_agents = MAX_AGENTS;
+  for (int i = 0; lines && i < MAX_LINES; i++) free(lines[i].stores);
   free(lines);
   lines = (line_t *)calloc(MAX_LINES, sizeof(line_t));
   memset(loads, 0, sizeof(loads));
   memset(opens, 0, sizeof(opens));
   errors = 0;
+  performed_before = 0;
 }
 
 // a new value of the line in its coherence order
@@ -193,6 +217,218 @@ void gl_ref_error_fill(int64_t line, int64_t cycle) {
   line_t *entry = find_line((uint64_t)line, 1);
   entry->err_fill[entry->num_err_fill % MAX_ERRFILLS] = (uint64_t)cycle;
   entry->num_err_fill++;
+}
+
+// CORE STORES
+static void apply_store(uint8_t *bytes, const store_t *store) {
+  for (int b = 0; b < 8; b++)
+    if ((store->mask >> b) & 1) bytes[store->word * 8 + b] = store->data[b];
+}
+
+static int store_live(const store_t *store) { return store->consumed == ST_PENDING; }
+
+static void describe_diff(uint64_t cycle, const uint8_t *expected, const uint8_t *seen) {
+  int shown = 0;
+  for (int i = 0; i < LINE_BYTES && shown < 4; i++) {
+    if (expected[i] == seen[i]) continue;
+    fail(cycle, "  byte %d: expected %02x with every store applied, seen %02x", i, expected[i],
+         seen[i]);
+    shown++;
+  }
+}
+
+// The store is registered when the core first offers it, so that new data of any writer can
+// avoid its bytes. Its transfer cycle follows.
+int gl_ref_st_offer(int64_t line, int word, int mask, int64_t data) {
+  line_t *entry = find_line((uint64_t)line, 1);
+  store_t *store;
+  if (entry->num_stores == entry->cap_stores) {
+    entry->cap_stores = entry->cap_stores ? 2 * entry->cap_stores : 64;
+    entry->stores = (store_t *)realloc(entry->stores, entry->cap_stores * sizeof(store_t));
+  }
+  store = &entry->stores[entry->num_stores];
+  store->transfer = NOT_YET;
+  store->word = word & 7;
+  store->mask = (uint8_t)mask;
+  for (int b = 0; b < 8; b++) store->data[b] = (uint8_t)((uint64_t)data >> (8 * b));
+  store->consumed = ST_PENDING;
+  return entry->num_stores++;
+}
+
+void gl_ref_st_transfer(int64_t line, int index, int64_t cycle) {
+  line_t *entry = find_line((uint64_t)line, 0);
+  if (!entry || index >= entry->num_stores) {
+    fail(cycle, "store %d of line %llx transferred but never offered", index,
+         (unsigned long long)line);
+    return;
+  }
+  entry->stores[index].transfer = (uint64_t)cycle;
+  checked_stores++;
+}
+
+// sb_empty_o was high in this cycle
+void gl_ref_st_empty(int64_t cycle) { performed_before = (uint64_t)cycle; }
+
+// Bytes for a new write to one word of the line. Each byte is moved off the latest value and off
+// every live store of the core, so every prefix of the live stores gives a different line and a
+// data observation names exactly one prefix.
+int64_t gl_ref_fresh(int64_t line, int word, int64_t value) {
+  line_t *entry = find_line((uint64_t)line, 1);
+  uint64_t result = (uint64_t)value;
+  word &= 7;
+  for (int b = 0; b < 8; b++) {
+    uint8_t byte = (uint8_t)(result >> (8 * b));
+    for (int tries = 0; tries < 256; tries++) {
+      int clash = 0;
+      if (entry->num_versions)
+        clash = entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data[word * 8 + b] == byte;
+      for (int i = entry->first_live; !clash && i < entry->num_stores; i++) {
+        store_t *store = &entry->stores[i];
+        if (store_live(store) && store->word == word && ((store->mask >> b) & 1) &&
+            store->data[b] == byte)
+          clash = 1;
+      }
+      if (!clash) break;
+      byte++;
+    }
+    result = (result & ~(0xffull << (8 * b))) | ((uint64_t)byte << (8 * b));
+  }
+  return (int64_t)result;
+}
+
+static void advance_live(line_t *entry) {
+  while (entry->first_live < entry->num_stores &&
+         !store_live(&entry->stores[entry->first_live]))
+    entry->first_live++;
+}
+
+// Data that left the cache (SnpData or WbData). It must be the latest value with a prefix of the
+// transferred live stores applied, and that prefix must hold every store known to be performed.
+int gl_ref_cache_data(int64_t line, const svBitVecVal *data, int64_t cycle) {
+  line_t *entry = find_line((uint64_t)line, 0);
+  uint8_t seen[LINE_BYTES], candidate[LINE_BYTES];
+  int live[MAX_VERSIONS * 4];
+  int num_live = 0, must = 0, match = -1;
+  uint64_t now = (uint64_t)cycle;
+  if (!entry || entry->num_versions == 0) {
+    fail(cycle, "cache sent data of line %llx that has no value", (unsigned long long)line);
+    return 1;
+  }
+  unpack_line(data, seen);
+  memcpy(candidate, entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data, LINE_BYTES);
+  for (int i = entry->first_live; i < entry->num_stores && num_live < MAX_VERSIONS * 4; i++) {
+    store_t *store = &entry->stores[i];
+    if (!store_live(store) || store->transfer == NOT_YET || store->transfer >= now) continue;
+    live[num_live++] = i;
+    if (store->transfer < performed_before) must = num_live;
+  }
+  for (int k = 0; k <= num_live; k++) {
+    if (k > 0) apply_store(candidate, &entry->stores[live[k - 1]]);
+    if (match < 0 && !memcmp(candidate, seen, LINE_BYTES)) match = k;
+  }
+  if (match < 0) {
+    fail(cycle,
+         "data of line %llx from the cache is the latest value with no prefix of its %d live "
+         "stores applied",
+         (unsigned long long)line, num_live);
+    describe_diff(cycle, candidate, seen);
+    gl_ref_version(line, data, cycle);
+    return 1;
+  }
+  if (match < must) {
+    store_t *store = &entry->stores[live[match]];
+    fail(cycle,
+         "data of line %llx from the cache lacks the store to word %d mask %02x transferred at "
+         "cycle %llu, although sb_empty_o was high after it (%d of %d stores seen)",
+         (unsigned long long)line, store->word, store->mask, (unsigned long long)store->transfer,
+         match, must);
+  }
+  if (match > 0 || memcmp(seen, entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data,
+                          LINE_BYTES)) {
+    gl_ref_version(line, data, cycle);
+    for (int k = 0; k < match; k++) entry->stores[live[k]].consumed = entry->num_versions - 1;
+    performed_stores += match;
+    advance_live(entry);
+  }
+  return match < must;
+}
+
+// The cache gave the line up without data (Evict, or a snoop answered without data). No store
+// known to be performed may be left behind.
+int gl_ref_cache_clean(int64_t line, int64_t cycle) {
+  line_t *entry = find_line((uint64_t)line, 0);
+  if (!entry) return 0;
+  for (int i = entry->first_live; i < entry->num_stores; i++) {
+    store_t *store = &entry->stores[i];
+    if (store_live(store) && store->transfer < performed_before) {
+      fail(cycle,
+           "line %llx left the cache without data, but its store to word %d mask %02x "
+           "transferred at cycle %llu was performed (sb_empty_o high at cycle %llu)",
+           (unsigned long long)line, store->word, store->mask,
+           (unsigned long long)store->transfer, (unsigned long long)performed_before);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static void drop_stores(line_t *entry, uint64_t before) {
+  for (int i = entry->first_live; i < entry->num_stores; i++) {
+    store_t *store = &entry->stores[i];
+    if (store_live(store) && store->transfer != NOT_YET && store->transfer < before) {
+      store->consumed = ST_DROPPED;
+      dropped_stores++;
+    }
+  }
+  advance_live(entry);
+}
+
+// a fill error for the line drops the stores waiting on it
+void gl_ref_st_drop_line(int64_t line, int64_t cycle) {
+  line_t *entry = find_line((uint64_t)line, 0);
+  if (entry) drop_stores(entry, (uint64_t)cycle);
+}
+
+// reset of the cache: every store not yet seen in data is lost
+void gl_ref_st_reset(int64_t cycle) {
+  for (int i = 0; i < MAX_LINES; i++)
+    if (lines[i].used) drop_stores(&lines[i], (uint64_t)cycle + 1);
+  performed_before = 0;
+}
+
+// the load's bytes all lie in live stores, so the store buffer may answer it without the line
+int gl_ref_st_covers(int id, int64_t cycle) {
+  load_t *load = &loads[id & (NUM_IDS - 1)];
+  line_t *entry = find_line(load->line, 0);
+  uint8_t covered[LINE_BYTES] = {0};
+  if (!entry) return 0;
+  for (int i = entry->first_live; i < entry->num_stores; i++) {
+    store_t *store = &entry->stores[i];
+    if (!store_live(store) || store->transfer > (uint64_t)cycle) continue;
+    for (int b = 0; b < 8; b++)
+      if ((store->mask >> b) & 1) covered[store->word * 8 + b] = 1;
+  }
+  for (int i = 0; i < (1 << load->size); i++)
+    if (load->offset + i >= LINE_BYTES || !covered[load->offset + i]) return 0;
+  return 1;
+}
+
+// stores that transferred and never showed up in data leaving the cache
+static int lost_stores(uint64_t cycle) {
+  int lost = 0;
+  for (int i = 0; i < MAX_LINES; i++) {
+    line_t *entry = &lines[i];
+    if (!entry->used) continue;
+    for (int s = entry->first_live; s < entry->num_stores; s++) {
+      store_t *store = &entry->stores[s];
+      if (!store_live(store) || store->transfer == NOT_YET) continue;
+      if (lost++ < 10)
+        fail(cycle, "store to line %llx word %d mask %02x transferred at cycle %llu was lost",
+             (unsigned long long)entry->line, store->word, store->mask,
+             (unsigned long long)store->transfer);
+    }
+  }
+  return lost;
 }
 
 // LOADS
@@ -281,22 +517,50 @@ int gl_ref_ld_rsp(int port, int id, int status, int64_t value, int64_t cycle) {
   }
   checked_loads++;
 
-  // any value current somewhere in [issue, response] is legal
+  // Any value current somewhere in [issue, response] is legal, seen through the core's own
+  // stores. Stores that transferred before the request are always seen, and any prefix of those
+  // that transferred from the request's cycle on may be.
   {
     int newest = entry->num_versions - 1;
     int oldest = entry->num_versions > MAX_VERSIONS ? entry->num_versions - MAX_VERSIONS : 0;
-    uint64_t expected_latest = extract(entry->versions[newest % MAX_VERSIONS].data, load->offset,
-                                       load->size, load->sign);
+    uint8_t latest[LINE_BYTES];
+    memcpy(latest, entry->versions[newest % MAX_VERSIONS].data, LINE_BYTES);
+    for (int i = entry->first_live; i < entry->num_stores; i++) {
+      store_t *store = &entry->stores[i];
+      if (store_live(store) && store->transfer < load->issue) apply_store(latest, store);
+    }
     for (int v = newest; v >= oldest; v--) {
       version_t *version = &entry->versions[v % MAX_VERSIONS];
       uint64_t end = (v == newest) ? UINT64_MAX : entry->versions[(v + 1) % MAX_VERSIONS].start;
+      uint8_t bytes[LINE_BYTES];
       if (version->start > now) continue;
       if (end <= load->issue) break;
-      if (extract(version->data, load->offset, load->size, load->sign) == (uint64_t)value) {
-        if (verbose > 1)
-          printf("[ref] cycle %llu load id %d line %llx +%d ok %016llx\n", (unsigned long long)now,
-                 id, (unsigned long long)load->line, load->offset, (unsigned long long)value);
-        return 0;
+      memcpy(bytes, version->data, LINE_BYTES);
+      for (int i = 0; i < entry->num_stores; i++) {
+        store_t *store = &entry->stores[i];
+        if (store->consumed == ST_DROPPED || store->transfer >= load->issue) continue;
+        if (store->consumed == ST_PENDING || store->consumed > v) apply_store(bytes, store);
+      }
+      for (int i = 0;; i++) {
+        store_t *store = NULL;
+        if (extract(bytes, load->offset, load->size, load->sign) == (uint64_t)value) {
+          if (verbose > 1)
+            printf("[ref] cycle %llu load id %d line %llx +%d ok %016llx\n",
+                   (unsigned long long)now, id, (unsigned long long)load->line, load->offset,
+                   (unsigned long long)value);
+          return 0;
+        }
+        for (; i < entry->num_stores; i++) {
+          store_t *next = &entry->stores[i];
+          if (next->consumed == ST_DROPPED || next->transfer < load->issue || next->transfer > now)
+            continue;
+          if (next->consumed == ST_PENDING || next->consumed > v) {
+            store = next;
+            break;
+          }
+        }
+        if (!store) break;
+        apply_store(bytes, store);
       }
       if (v == oldest && entry->num_versions > MAX_VERSIONS && end > load->issue) {
         fail(cycle, "load id %d: line history too short to check", id);
@@ -307,7 +571,8 @@ int gl_ref_ld_rsp(int port, int id, int status, int64_t value, int64_t cycle) {
          "load id %d port %d line %llx offset %d size %d sign %d returned %016llx, latest value "
          "%016llx (issued at cycle %llu)",
          id, port, (unsigned long long)load->line, load->offset, 1 << load->size, load->sign,
-         (unsigned long long)value, (unsigned long long)expected_latest,
+         (unsigned long long)value,
+         (unsigned long long)extract(latest, load->offset, load->size, load->sign),
          (unsigned long long)load->issue);
     return 1;
   }
@@ -364,6 +629,7 @@ int gl_ref_final(int64_t cycle, int complete) {
            checked_states, errors);
     return (int)errors;
   }
+  lost_stores((uint64_t)cycle);
   for (int i = 0; i < NUM_IDS; i++)
     if (loads[i].state == LQ_INFLIGHT)
       fail(cycle, "load id %d issued at cycle %llu never answered", i,
@@ -375,6 +641,8 @@ int gl_ref_final(int64_t cycle, int complete) {
              (unsigned long long)opens[kind][key].entry[i].opened);
   printf("[ref] %ld load values checked, %ld state changes checked, %ld errors\n", checked_loads,
          checked_states, errors);
+  printf("[ref] %ld stores transferred, %ld seen in data leaving the cache, %ld dropped\n",
+         checked_stores, performed_stores, dropped_stores);
   return (int)errors;
 }
 

@@ -6,7 +6,8 @@ ARGS       ?=
 FLIST      ?= $(REPO)/rtl/gl_l1d_$(BUILD_NAME).f
 JOBS       ?= 2
 
-TB_SRCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_pkg.sv gl_tb_core.sv gl_tb_home.sv gl_tb_top.sv)
+TB_SRCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_pkg.sv gl_tb_core.sv gl_tb_store.sv gl_tb_home.sv gl_tb_top.sv)
+TB_INCS  := $(REPO)/dv/tb/gl_tb_directed.svh
 REF_SRCS := $(REPO)/dv/ref/gl_ref.c
 RTL_SRCS := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f)
 
@@ -18,13 +19,13 @@ SIM := $(BUILD)/$(BUILD_NAME)/Vgl_tb_top
 # Warnings do not stop this build, because make lint checks the RTL on its own.
 VFLAGS := --binary --timing --assert -j $(JOBS) --top-module gl_tb_top \
           --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-          -CFLAGS -O1 -CFLAGS -I$(REPO)/dv/ref
+          -CFLAGS -O1 -CFLAGS -I$(REPO)/dv/ref +incdir+$(REPO)/dv/tb
 
 .PHONY: build run equiv clean
 
 build: $(SIM)
 
-$(SIM): $(TB_SRCS) $(REF_SRCS) $(RTL_SRCS)
+$(SIM): $(TB_SRCS) $(TB_INCS) $(REF_SRCS) $(RTL_SRCS)
 	@test -f $(FLIST) || { echo "missing file list $(FLIST)"; exit 1; }
 	mkdir -p $(BUILD)/$(BUILD_NAME)
 	cd $(REPO) && verilator $(VFLAGS) $(DEFINES_$(BUILD_NAME)) \

@@ -99,6 +99,7 @@ module gl_tb_core
   longint unsigned first_rsp_cycle;
   longint unsigned last_rsp_cycle;
   longint unsigned latency_hist[16];
+  int last_latency;  // of the last OK answer on its first attempt, -1 otherwise
 
   // CONTROLS FROM THE TOP
   bit traffic;
@@ -117,6 +118,10 @@ module gl_tb_core
   bit paused;  // no new loads are drawn
   bit mshrs_full;  // set by the top while the home holds a read for every MSHR
   logic [LineW-1:0] probe_base;
+  logic [LineW-1:0] script_lines[$];  // lines of directed loads, taken ahead of the program
+  int script_ports[$];
+  bit va_remap;  // the TLB maps each page to a virtual page with other bits
+  logic [VpnW-1:0] va_pages[logic [PpnW-1:0]];  // virtual page of a physical page, when set
 
   // PROBE RECORD
   bit planned_lines[logic [LineW-1:0]];
@@ -136,6 +141,7 @@ module gl_tb_core
     if (!$value$plusargs("rsp_stop_pct=%d", rsp_stop_pct)) rsp_stop_pct = 0;
     if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("trace=%s", trace_file)) trace_file = "";
+    va_remap = $test$plusargs("va_remap");
     retry_delay = 4;
     plan_rng = new(seed, 2);
     time_rng = new(seed, 3);
@@ -211,6 +217,7 @@ module gl_tb_core
     else if (stream_lines != 0) load.line = stream_base + LineW'(load.seq % stream_lines);
     else if (warm_pool && load.seq < pool.size()) load.line = pool[load.seq];
     else load.line = pool[plan_rng.below(pool.size())];
+    if (script_lines.size() != 0) load.line = script_lines.pop_front();
     load.size   = gl_size_e'(plan_rng.below(4));
     load.sign   = plan_rng.chance(50);
     load.word   = 3'(plan_rng.below(8));
@@ -224,6 +231,7 @@ module gl_tb_core
       endcase
     end
     load.port = (NumPipes == 1) ? 0 : int'(plan_rng.below(NumPipes));
+    if (script_ports.size() != 0) load.port = script_ports.pop_front() % NumPipes;
     load.cancel = plan_rng.chance(cancel_pct);
     roll = plan_rng.below(100);
     load.pa_delay = (roll < late_pct) ? 1 + plan_rng.below(5) : 0;
@@ -319,11 +327,19 @@ module gl_tb_core
     return load;
   endfunction
 
+  // VA[27:12] of a line, from the TLB
+  function automatic logic [VpnW-1:0] vpn_of(logic [LineW-1:0] line);
+    logic [PpnW-1:0] page = line[LineW-1:SetW];
+    if (va_pages.exists(page)) return va_pages[page];
+    if (va_remap) return line[SetW+:VpnW] ^ 16'h5a3c ^ VpnW'(page >> VpnW);
+    return line[SetW+:VpnW];
+  endfunction
+
   function automatic gl_ld_req_t request_of(gl_tb_load load);
     gl_ld_req_t req;
     req.id   = LdIdW'(load.id);
     req.va   = {load.line[SetW-1:0], load.word, load.offset};
-    req.vpn  = load.line[SetW+:VpnW];
+    req.vpn  = vpn_of(load.line);
     req.size = load.size;
     req.sign = load.sign;
     return req;
@@ -339,6 +355,8 @@ module gl_tb_core
   function automatic void on_response(int port, gl_ld_rsp_t rsp);
     gl_tb_load load = lq[rsp.id];
     int bad;
+    bit from_stores;
+    from_stores = gl_ref_st_covers(int'(rsp.id), 64'(cycle)) != 0;
     bad = gl_ref_ld_rsp(port, int'(rsp.id), int'(rsp.status), 64'(rsp.data), 64'(cycle));
     if (bad == 0) last_progress = cycle;
     tb_note(2, $sformatf(
@@ -368,12 +386,14 @@ module gl_tb_core
       return;
     end
     if (rsp.status == LdError) errors_seen++;
-    if (rsp.status == LdOk) check_copy_live(load.line, load.id);
+    if (rsp.status == LdOk && !from_stores) check_copy_live(load.line, load.id);
     if (rsp.status == LdOk && load.probe) probe_hits[load.line].push_back(load.transfer);
     answered++;
+    last_latency = -1;
     if (load.attempts == 1 && rsp.status == LdOk) begin
       longint unsigned latency = cycle - load.transfer;
       latency_hist[latency>15?15 : latency]++;
+      last_latency = int'(latency);
     end
     if (first_rsp_cycle == 0) first_rsp_cycle = cycle;
     last_rsp_cycle = cycle;

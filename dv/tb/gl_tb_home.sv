@@ -148,7 +148,25 @@ module gl_tb_home
   bit starve;  // no REQ or DAT out credits are returned
   longint unsigned snoop_leaves;  // snoops that took a held line to I
   int unsigned evicted[logic [LineW-1:0]];  // Evicts and WriteBacks per line
+  longint unsigned upgrades_comp;  // Upgrades of the cache answered by Comp
+  longint unsigned upgrades_converted;  // Upgrades of the cache from a non-holder, answered by CompData
+  longint unsigned unique_reads;  // ReadUniques of the cache
+  longint unsigned wb_stale_sent;  // WbStale to the cache
+  longint unsigned wb_data_lines;  // complete WbData from the cache
+  longint unsigned dirty_snoops;  // snoops of the cache answered with data
+  longint unsigned direct_snoops;
+  longint unsigned last_snp_resp;  // cycle of the cache's last SnpResp
 
+  // DIRECTED CONTROLS
+  bit hold_req;  // the cache's REQ flits stay unread
+  bit hold_dat;  // no CompData beat is sent
+  bit victim_snoop;  // a peer reads the line of every WriteBack before the home takes it
+  longint unsigned req_hold_until;
+  tl_kind_e after_comp_kind;  // a peer request that follows every Comp to the cache
+  bit after_comp;
+  longint unsigned after_comp_fired;
+  bit error_next_read;
+  gl_rsp_in_flit_t stray_rsp[$];  // flits the cache does not expect, sent without bookkeeping  // the next read of the cache answered from memory gets the error flag
   // Outputs are driven from these and registered at the clock edge.
   logic ack_d;
   logic req_credit_d;
@@ -189,6 +207,7 @@ module gl_tb_home
       peers[p].active_pct = peer_pct;
       if (!$value$plusargs("peer_load_pct=%d", peers[p].load_pct)) peers[p].load_pct = 40;
       if (!$value$plusargs("peer_store_pct=%d", peers[p].store_pct)) peers[p].store_pct = 35;
+      if (!$value$plusargs("peer_delay=%d", peers[p].max_delay)) peers[p].max_delay = 4;
     end
     link = LinkDown;
     link_timer = 0;
@@ -343,18 +362,22 @@ module gl_tb_home
 
     // cache under test
     if (req.agent == 0) begin
-      bit error = !t.dirty && rng.chance(err_pct);  // passed data never carries the error
+      bit error = !t.dirty && (rng.chance(
+          err_pct
+      ) || error_next_read);  // passed data never carries the error
       if (req.kind == TlUpgrade && t.upgrade_holder) begin
         gl_rsp_in_flit_t flit;
         flit.op  = RspComp;
         flit.txn = TxnW'(req.id);
         rsp_q.push_back(flit);
         set_dut_state(req.line, MoesiM);
+        if (after_comp && peer_request(after_comp_kind, req.line)) after_comp_fired++;
       end else begin
         longint unsigned last_due = t.accept + 64'(draw_latency()) - 1;
         longint unsigned slots[NumBeats];
         if (last_due < cycle + 2) last_due = cycle + 2;
         if (error) error_fills++;
+        if (error) error_next_read = 1'b0;
 
         // Each beat owns a DAT in cycle, so one late fill does not push the next. By default the
         // beats of a fill take consecutive cycles. With interleaving the last beat keeps the
@@ -454,7 +477,8 @@ module gl_tb_home
         end else begin
           if (req.agent == 0) begin
             gl_rsp_in_flit_t flit;
-            flit.op  = RspWbStale;
+            flit.op = RspWbStale;
+            wb_stale_sent++;
             flit.txn = TxnW'(req.id);
             rsp_q.push_back(flit);
           end else begin
@@ -486,6 +510,11 @@ module gl_tb_home
     t.req = req;
     t.accept = req.due;
     t.upgrade_holder = (req.kind == TlUpgrade) && (own == MoesiS || own == MoesiO);
+    if (req.agent == 0 && req.kind == TlUpgrade) begin
+      if (t.upgrade_holder) upgrades_comp++;
+      else upgrades_converted++;
+    end
+    if (req.agent == 0 && req.kind == TlReadUnique) unique_reads++;
     entry.cur = t;
     for (int a = 0; a < MaxAgents; a++) begin
       gl_moesi_e other = entry.state[a];
@@ -599,6 +628,7 @@ module gl_tb_home
       gl_ref_msg_open(MsgReadAck, msg.id, 1, 0, 64'(cycle));
     end
     if (msg.kind == TlWriteBack) gl_ref_state(0, 64'(flit.line), int'(MoesiI), 64'(cycle));
+    if (msg.kind == TlEvict) void'(gl_ref_cache_clean(64'(flit.line), 64'(cycle)));
     if (msg.kind == TlWriteBack || msg.kind == TlEvict) begin
       if (!evicted.exists(flit.line)) evicted[flit.line] = 0;
       evicted[flit.line]++;
@@ -626,6 +656,7 @@ module gl_tb_home
     end
 
     // snoop response
+    last_snp_resp = cycle;
     if (gl_ref_msg_close(MsgSnpResp, id, 64'(cycle)) != 0) return;
     if (!dut_snoop.exists(id) || dut_snoop[id].answered) begin
       tb_error($sformatf("home: SnpResp for snoop %0d that is not open", id));
@@ -678,13 +709,17 @@ module gl_tb_home
         tb_error($sformatf("home: SnpData for snoop %0d, answered without the data flag", id));
       if (flit.data) begin
         rec.beats_owed = NumBeats - $countones(rec.beat_mask);
-        if (rec.beats_owed != 0) gl_ref_msg_open(MsgSnpData, id, rec.beats_owed, 1, 64'(cycle));
+        // a beat may arrive in the response's own cycle, which is processed after it
+        if (rec.beats_owed != 0)
+          gl_ref_msg_open(MsgSnpData, id, rec.beats_owed, 1, 64'(cycle) - 64'd1);
         // the cache keeps the line as O, or as I when the data came from its victim
         if (rec.op == SnpShared && flit.state == MoesiO) set_dut_state(rec.line, MoesiO);
         else set_dut_state(rec.line, flit.state);
         if (rec.beats_owed == 0) snoop_data_done(id, rec);
       end else begin
         dut_snoop.delete(id);
+        if (rec.dir_state != MoesiI && flit.state == MoesiI)
+          void'(gl_ref_cache_clean(64'(rec.line), 64'(cycle)));
         snoop_done(rec.line, 0, flit.state, 1'b0, '0);
       end
     end
@@ -694,7 +729,8 @@ module gl_tb_home
     gl_tb_dir entry = get_dir(rec.line);
     dut_snoop.delete(id);
     // data leaving the cache must be the line's latest value
-    void'(gl_ref_check_copy(0, 64'(rec.line), rec.data, 64'(cycle)));
+    void'(gl_ref_cache_data(64'(rec.line), rec.data, 64'(cycle)));
+    dirty_snoops++;
     snoop_done(rec.line, 0, entry.state[0], 1'b1, rec.data);
   endfunction
 
@@ -729,7 +765,8 @@ module gl_tb_home
     if (dut_wb_beats[id] == NumBeats) begin
       logic [LineW-1:0] line = dut_wb[id];
       gl_tb_dir entry = get_dir(line);
-      void'(gl_ref_check_copy(0, 64'(line), dut_wb_data[id], 64'(cycle)));
+      void'(gl_ref_cache_data(64'(line), dut_wb_data[id], 64'(cycle)));
+      wb_data_lines++;
       entry.mem = dut_wb_data[id];
       if (entry.cur != null && entry.cur.req.kind == TlWriteClean)
         set_dut_state(line, entry.state[0] == MoesiO ? MoesiS : MoesiE);
@@ -738,6 +775,55 @@ module gl_tb_home
       dut_wb.delete(id);
       dut_wb_beats.delete(id);
       dut_wb_data.delete(id);
+    end
+  endfunction
+
+  // DIRECTED REQUESTS
+  // a peer that holds nothing of the line asks for it
+  function automatic bit peer_request(tl_kind_e kind, logic [LineW-1:0] line);
+    for (int p = 0; p < int'(num_peers); p++) begin
+      gl_tb_peer peer = peers[p];
+      if (peer.pending.exists(line) || peer.wb_open.exists(line)) continue;
+      if (peer.get_state(line) != MoesiI && kind != TlUpgrade) continue;
+      peer.pending[line] = 1'b1;
+      peer.num_open++;
+      peer.send(kind, line, 1'b0, '0);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A snoop of the cache for a transaction of no agent. The cache's copy leaves, its data goes
+  // to memory, and peers keep what they hold.
+  function automatic bit direct_snoop(logic [LineW-1:0] line, gl_snp_op_e op);
+    gl_tb_dir entry = get_dir(line);
+    gl_tb_txn t;
+    if (entry.cur != null || entry.q.size() != 0 || link != LinkUp) return 1'b0;
+    if (!holder(entry.state[0])) return 1'b1;
+    t = new;
+    t.req = new;
+    t.req.kind = TlReadUnique;
+    t.req.agent = MaxAgents;
+    t.req.line = line;
+    t.orphan = 1'b1;
+    t.accept = cycle;
+    t.snoops_open = 1;
+    entry.cur = t;
+    direct_snoops++;
+    send_snoop(0, line, op);
+    return 1'b1;
+  endfunction
+
+  // lines the directory lists for the cache, for the final sweep
+  function automatic int unsigned lines_held();
+    int unsigned count = 0;
+    foreach (dir[line]) if (holder(dir[line].state[0])) count++;
+    return count;
+  endfunction
+
+  function automatic void sweep_step();
+    foreach (dir[line]) begin
+      if (holder(dir[line].state[0])) void'(direct_snoop(line, SnpUnique));
     end
   endfunction
 
@@ -809,6 +895,8 @@ module gl_tb_home
             credits[2]
         )
       };
+    if (dut_snoop.size() != 0)
+      text = {text, $sformatf(" last SnpResp at cycle %0d;", last_snp_resp)};
     foreach (dut_snoop[id]) begin
       text = {
         text,
@@ -1005,12 +1093,21 @@ module gl_tb_home
         msg = from_peer[p].pop_due();
       end
     end
-    if (req_rx.size() != 0 && !rng.chance(bubble_pct)) begin
+    if (victim_snoop && req_rx.size() != 0 && req_rx[0].op == ReqWriteBack &&
+        req_hold_until == 0) begin
+      // keep the WriteBack unread while a peer's read of its line snoops the victim
+      req_hold_until = cycle + 40;
+      void'(peer_request(TlReadUnique, req_rx[0].line));
+    end
+    if (req_rx.size() != 0 && !hold_req && cycle >= req_hold_until && !rng.chance(bubble_pct)) begin
+      if (req_rx[0].op == ReqWriteBack) req_hold_until = 0;
       dut_request(req_rx.pop_front(), req_rx_cycle.pop_front());
       return_credit(0);
     end
 
-    if (ghost_period != 0 && link == LinkUp && cycle % ghost_period == 0) ghost_snoop();
+    // a ghost that would only queue behind others is skipped, so it never holds a snoop id idle
+    if (ghost_period != 0 && link == LinkUp && cycle % ghost_period == 0 && snp_q.size() < 4)
+      ghost_snoop();
 
     // START TRANSACTIONS ON IDLE LINES
     foreach (dir[line]) begin
@@ -1044,7 +1141,11 @@ module gl_tb_home
         gl_ref_msg_open(MsgSnpResp, int'(flit.snp_id), 1, 1, 64'(cycle + 1));
         if (dut_snoop.exists(int'(flit.snp_id))) dut_snoop[int'(flit.snp_id)].sent = cycle + 1;
       end
-      if (rsp_q.size() != 0 && credits[1] != 0 && !rng.chance(bubble_pct)) begin
+      if (rsp_q.size() == 0 && stray_rsp.size() != 0 && credits[1] != 0) begin
+        credits[1]--;
+        rsp_in_valid_d <= 1'b1;
+        rsp_in_flit_d  <= stray_rsp.pop_front();
+      end else if (rsp_q.size() != 0 && credits[1] != 0 && !rng.chance(bubble_pct)) begin
         gl_rsp_in_flit_t flit = rsp_q.pop_front();
         credits[1]--;
         rsp_in_valid_d <= 1'b1;
@@ -1057,7 +1158,7 @@ module gl_tb_home
           gl_ref_msg_open(MsgWbData, int'(flit.txn), NumBeats, 1, 64'(cycle + 1));
       end
       if (dat_ready() >= 0 && credits[2] == 0) beats_without_credit++;
-      if (dat_ready() >= 0 && credits[2] != 0 && !rng.chance(bubble_pct)) begin
+      if (dat_ready() >= 0 && credits[2] != 0 && !hold_dat && !rng.chance(bubble_pct)) begin
         gl_tb_beat beat = dat_q[dat_ready()];
         dat_q.delete(dat_ready());
         dat_slot.delete(beat.due);
@@ -1074,7 +1175,10 @@ module gl_tb_home
                 beat.flit.error
                 ));
         // an error fill counts from its first beat, since no load can see it earlier
-        if (!beat.last && beat.flit.error) gl_ref_error_fill(64'(beat.line), 64'(cycle + 1));
+        if (!beat.last && beat.flit.error) begin
+          gl_ref_error_fill(64'(beat.line), 64'(cycle + 1));
+          gl_ref_st_drop_line(64'(beat.line), 64'(cycle + 1));
+        end
         if (!beat.last && !beat.flit.error) begin
           if (!copies_granted.exists(beat.line)) copies_granted[beat.line] = 0;
           copies_granted[beat.line]++;

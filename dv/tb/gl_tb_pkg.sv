@@ -82,6 +82,41 @@ package gl_tb_pkg;
     input int     complete
   );
   import "DPI-C" function int gl_ref_errors();
+  import "DPI-C" function int gl_ref_st_offer(
+    input longint line,
+    input int     word,
+    input int     mask,
+    input longint data
+  );
+  import "DPI-C" function void gl_ref_st_transfer(
+    input longint line,
+    input int     index,
+    input longint cycle
+  );
+  import "DPI-C" function void gl_ref_st_empty(input longint cycle);
+  import "DPI-C" function longint gl_ref_fresh(
+    input longint line,
+    input int     word,
+    input longint value
+  );
+  import "DPI-C" function int gl_ref_cache_data(
+    input longint                line,
+    input bit     [LineBits-1:0] data,
+    input longint                cycle
+  );
+  import "DPI-C" function int gl_ref_cache_clean(
+    input longint line,
+    input longint cycle
+  );
+  import "DPI-C" function void gl_ref_st_drop_line(
+    input longint line,
+    input longint cycle
+  );
+  import "DPI-C" function void gl_ref_st_reset(input longint cycle);
+  import "DPI-C" function int gl_ref_st_covers(
+    input int     id,
+    input longint cycle
+  );
 
   typedef enum int {
     MsgReadData = 0,
@@ -299,6 +334,19 @@ package gl_tb_pkg;
       to_home.push(msg, 1 + rng.below(max_delay));
     endfunction
 
+    // a store to a line held in E or M
+    function bit write(logic [LineW-1:0] line);
+      gl_moesi_e   now = get_state(line);
+      int unsigned word = rng.below(8);
+      if (now != MoesiM && now != MoesiE) return 1'b0;
+      void'(gl_ref_check_copy(agent, 64'(line), data[line], 64'(cycle)));
+      data[line][word*64+:64] = gl_ref_fresh(64'(line), int'(word), rng.next());
+      if (now == MoesiE) set_state(line, MoesiM);
+      gl_ref_version(64'(line), data[line], 64'(cycle));
+      stores++;
+      return 1'b1;
+    endfunction
+
     // one cycle of traffic
     function void step();
       logic [LineW-1:0] line;
@@ -324,12 +372,7 @@ package gl_tb_pkg;
         // store
       end else if (choice < load_pct + store_pct) begin
         if (now == MoesiM || now == MoesiE) begin
-          int unsigned word = rng.below(8);
-          void'(gl_ref_check_copy(agent, 64'(line), data[line], 64'(cycle)));
-          data[line][word*64+:64] = rng.next();
-          if (now == MoesiE) set_state(line, MoesiM);
-          gl_ref_version(64'(line), data[line], 64'(cycle));
-          stores++;
+          void'(write(line));
         end else if (num_open < max_open) begin
           pending[line] = 1'b1;
           num_open++;

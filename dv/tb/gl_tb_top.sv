@@ -185,17 +185,113 @@ module gl_tb_top
     .dat_in_credit_i (dat_in_credit)
   );
 
-  // CHANNELS NOT YET DRIVEN
-  // Stores, atomics and registers are not built, so their requests stay idle and the checks
-  // below expect stop asserted on each of them.
-  assign st_valid      = 1'b0;
-  assign st            = '0;
+  gl_tb_store #(
+    .Cfg(Cfg)
+  ) u_store (
+    .clk_i     (clk),
+    .dut_rst_ni(rst_n),
+    .st_valid_o(st_valid),
+    .st_o      (st),
+    .st_stop_i (st_stop),
+    .sb_empty_i(sb_empty)
+  );
+
+  // ATOMICS
+  // Atomics are not built, so their request stays idle and the checks below expect stop.
   assign amo_req_valid = 1'b0;
   assign amo_req       = '0;
   assign amo_rsp_stop  = 1'b0;
-  assign reg_req_valid = 1'b0;
-  assign reg_req       = '0;
-  assign reg_rsp_stop  = 1'b0;
+
+  // REGISTER CHANNEL
+  logic        reg_valid_q = 1'b0;
+  gl_reg_req_t reg_req_q = '0;
+  logic        reg_rsp_stop_q = 1'b0;
+  int unsigned reg_stop_pct;
+  gl_reg_req_t reg_sent              [$];  // requests that transferred, waiting for responses
+  gl_reg_rsp_t reg_answers           [$];
+  logic        reg_rsp_held = 1'b0;
+  gl_reg_rsp_t reg_rsp_last;
+
+  assign reg_req_valid = reg_valid_q;
+  assign reg_req       = reg_req_q;
+  assign reg_rsp_stop  = reg_rsp_stop_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reg_sent.delete();
+      reg_answers.delete();
+      reg_rsp_held <= 1'b0;
+    end else begin
+      if (reg_rsp_held && (!reg_rsp_valid || reg_rsp != reg_rsp_last))
+        tb_error("register response withdrawn or changed before its transfer");
+      reg_rsp_held <= reg_rsp_valid && reg_rsp_stop_q;
+      reg_rsp_last <= reg_rsp;
+      if (reg_valid_q && !reg_req_stop) begin
+        reg_sent.push_back(reg_req_q);
+        reg_valid_q <= 1'b0;
+      end
+      if (reg_rsp_valid && !reg_rsp_stop_q) begin
+        if (reg_sent.size() == 0) tb_error("register response without a request");
+        else void'(reg_sent.pop_front());
+        reg_answers.push_back(reg_rsp);
+      end
+    end
+    reg_rsp_stop_q <= ($urandom_range(99) < reg_stop_pct);
+  end
+
+  // one register access, from the request to its response
+  task automatic reg_access(bit write, logic [RegAddrW-1:0] addr, logic [RegW-1:0] wdata,
+                            output gl_reg_rsp_t rsp, output longint unsigned sent_cycle);
+    longint unsigned start = cycle;
+    @(posedge clk);
+    reg_valid_q <= 1'b1;
+    reg_req_q.addr <= addr;
+    reg_req_q.write <= write;
+    reg_req_q.wdata <= wdata;
+    @(posedge clk);
+    while (reg_valid_q && reg_req_stop) @(posedge clk);
+    sent_cycle = cycle;
+    while (reg_answers.size() == 0) begin
+      @(posedge clk);
+      if (cycle > start + 2000) begin
+        tb_error($sformatf("register access to %02h got no response", addr));
+        rsp = '0;
+        return;
+      end
+    end
+    rsp = reg_answers.pop_front();
+  endtask
+
+  function automatic logic [RegW-1:0] reg_expect_id();
+    return {32'h0, 8'(Cfg.NumStBuf), 8'(Cfg.NumMshr), 8'(NumPipes), 8'(Cfg.NumWays)};
+  endfunction
+
+  int unsigned reg_checks;
+
+  task automatic reg_read(logic [RegAddrW-1:0] addr, output logic [RegW-1:0] value);
+    gl_reg_rsp_t rsp;
+    longint unsigned sent;
+    reg_access(1'b0, addr, '0, rsp, sent);
+    if (rsp.error) tb_error($sformatf("register read of %02h answered with error", addr));
+    value = rsp.rdata;
+  endtask
+
+  task automatic reg_write(logic [RegAddrW-1:0] addr, logic [RegW-1:0] value);
+    gl_reg_rsp_t rsp;
+    longint unsigned sent;
+    reg_access(1'b1, addr, value, rsp, sent);
+    if (rsp.error) tb_error($sformatf("register write of %02h answered with error", addr));
+    if (rsp.rdata != '0)
+      tb_error($sformatf("register write of %02h answered with rdata %h", addr, rsp.rdata));
+  endtask
+
+  task automatic reg_expect(logic [RegAddrW-1:0] addr, logic [RegW-1:0] expected, string what);
+    logic [RegW-1:0] value;
+    reg_read(addr, value);
+    reg_checks++;
+    if (value !== expected)
+      tb_error($sformatf("%s: register %02h reads %h, expected %h", what, addr, value, expected));
+  endtask
 
   // EVICTION NOTICE SINK
   int unsigned     evn_stop_pct;
@@ -235,9 +331,17 @@ module gl_tb_top
     end
   end
 
-  always @(posedge clk) evn_stop <= ($urandom_range(99) < evn_stop_pct);
+  bit starve_notices;  // notices stay stopped while the home starves REQ and DAT out
+
+  always @(posedge clk)
+    evn_stop <= ($urandom_range(
+        99
+    ) < evn_stop_pct) || (starve_notices && u_home.starve);
 
   // PORT CHECKS
+  bit                        store_port;  // the test needs the store channel
+  bit                        reg_port;  // the test needs the register channel
+
   logic       [NumPipes-1:0] rsp_held;
   gl_ld_rsp_t [NumPipes-1:0] rsp_last;
   logic                      evn_held;
@@ -258,10 +362,13 @@ module gl_tb_top
     end else begin
       if (!rst_was_high && (ld_req_stop != '0 || ld_pa_stop != '0))
         tb_error("a load port is stopped in the first cycle after reset");
-      if (!st_stop) tb_error("store channel accepts, but stores are not built");
+      if (!rst_was_high && store_port && st_stop)
+        tb_error("the store channel is stopped in the first cycle after reset");
+      if (!rst_was_high && reg_port && reg_req_stop)
+        tb_error("the register channel is stopped in the first cycle after reset");
+      if (!rst_was_high && !sb_empty) tb_error("sb_empty_o is low in the first cycle after reset");
       if (!amo_req_stop) tb_error("atomic channel accepts, but atomics are not built");
-      if (!reg_req_stop) tb_error("register channel accepts, but registers are not built");
-      if (amo_rsp_valid || reg_rsp_valid) tb_error("atomic or register response without request");
+      if (amo_rsp_valid) tb_error("atomic response without request");
 
       // persistence of valid and data until the transfer
       for (int p = 0; p < NumPipes; p++) begin
@@ -307,6 +414,7 @@ module gl_tb_top
   int unsigned     follow_window;
   int unsigned     min_probes_full;
   int unsigned     quiesce_every;
+  bit              directed;
   longint unsigned set_checks;
   int unsigned     most_in_set;
 
@@ -334,6 +442,7 @@ module gl_tb_top
   task automatic reset_cache(int unsigned length);
     @(negedge clk);
     rst_n = 1'b0;
+    if (store_port && u_store.pool.size() != 0) u_store.push(u_store.pool[0], 3'd0, 8'hff);
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -356,6 +465,14 @@ module gl_tb_top
                u_home.busy_reason()
                ));
       finish_test();
+    end
+    if (u_store.offer != null && st_stop && cycle > u_store.offer_cycle + watchdog) begin
+      tb_error($sformatf(
+               "watchdog: a store has waited %0d cycles for the store channel;%s",
+               watchdog,
+               u_home.busy_reason()
+               ));
+      give_up();
     end
     if (cycle > max_cycles) begin
       tb_error($sformatf("cycle limit %0d reached", max_cycles));
@@ -559,13 +676,15 @@ module gl_tb_top
       longint unsigned start;
       while (u_core.in_queue < mark) @(posedge clk);
       u_core.paused = 1'b1;
+      u_store.paused = 1'b1;
       peer_traffic = 1'b0;
       ghosts = u_home.ghost_period;
       u_home.ghost_period = 0;
       start = cycle;
       while (quiet < 64) begin
         @(posedge clk);
-        quiet = (u_core.done() && u_home.idle() && !req_valid) ? quiet + 1 : 0;
+        quiet = (u_core.done() && u_store.offer == null && sb_empty && u_home.idle() && !req_valid) ?
+            quiet + 1 : 0;
         if (cycle > start + 20000) begin
           tb_error({"cache and home never became quiet at a pause:", u_home.busy_reason()});
           finish_test();
@@ -576,9 +695,66 @@ module gl_tb_top
         u_home.ghost_period = ghosts;
         peer_traffic = (u_home.num_peers != 0);
       end
-      u_core.paused = 1'b0;
+      u_core.paused  = 1'b0;
+      u_store.paused = 1'b0;
       mark += quiesce_every;
     end
+  endtask
+
+  // A stuck step ends the test from its own process, so the long end-of-test task is not copied
+  // into every step that can give up.
+  bit abort_test;
+
+  task automatic give_up();
+    abort_test = 1'b1;
+    forever @(posedge clk);
+  endtask
+
+  initial begin
+    wait (abort_test);
+    finish_test();
+  end
+
+  // STORE CHECKS
+  int unsigned store_lines;  // stores go to the first lines of the pool, 0 for all of it
+
+  // every store transferred is performed or dropped, and sb_empty_o says so
+  task automatic wait_store_buffer(string when);
+    longint unsigned start = cycle;
+    while (!(u_store.offer == null && sb_empty)) begin
+      @(posedge clk);
+      if (cycle > start + 20000) begin
+        tb_error($sformatf(
+                 "sb_empty_o still low 20000 cycles after %s;%s", when, u_home.busy_reason()));
+        give_up();
+      end
+    end
+  endtask
+
+  // Snoops take every line the cache holds, so the data of each store it performed reaches the
+  // home and the reference model can look for lost stores.
+  task automatic final_sweep();
+    longint unsigned start = cycle;
+    wait_store_buffer("the traffic");
+    draining = 1'b1;
+    peer_traffic = 1'b0;
+    u_home.ghost_period = 0;
+    u_home.starve = 1'b0;
+    u_home.hold_req = 1'b0;
+    u_home.hold_dat = 1'b0;
+    while (u_home.lines_held() != 0 || !u_home.idle()) begin
+      if (u_home.idle()) u_home.sweep_step();
+      @(posedge clk);
+      if (cycle > start + 20000) begin
+        tb_error({"the final sweep never took every line from the cache:", u_home.busy_reason()});
+        give_up();
+      end
+    end
+    $display(
+        "[tb] stores: %0d transferred (%0d misaligned), %0d cycles stopped, sb_empty_o rose %0d times; %0d ReadUnique, %0d Upgrade with Comp, %0d converted, %0d WbData, %0d WbStale, %0d dirty snoops, %0d sweep snoops",
+        u_store.transferred, u_store.misaligned_sent, u_store.stop_cycles, u_store.empty_rises,
+        u_home.unique_reads, u_home.upgrades_comp, u_home.upgrades_converted, u_home.wb_data_lines,
+        u_home.wb_stale_sent, u_home.dirty_snoops, u_home.direct_snoops);
   endtask
 
   // MEASUREMENTS
@@ -653,6 +829,8 @@ module gl_tb_top
     if (!$value$plusargs("follow_window=%d", follow_window)) follow_window = 0;
     if (!$value$plusargs("min_probes_full=%d", min_probes_full)) min_probes_full = 0;
     if (!$value$plusargs("quiesce_every=%d", quiesce_every)) quiesce_every = 0;
+    directed = $test$plusargs("directed");
+    starve_notices = $test$plusargs("starve_notices");
     void'($urandom(int'(seed)));
     gl_ref_init(MaxAgents, int'(verbosity));
 
@@ -665,6 +843,13 @@ module gl_tb_top
     u_core.sweep = $test$plusargs("sweep");
     u_core.warm_pool = u_core.sweep;
     build_pool();
+    store_port = $test$plusargs("store_port") || u_store.num_stores != 0;
+    reg_port   = $test$plusargs("reg_port");
+    if (!$value$plusargs("store_lines=%d", store_lines)) store_lines = 0;
+    if (!$value$plusargs("reg_stop_pct=%d", reg_stop_pct)) reg_stop_pct = 0;
+    u_home.victim_snoop = $test$plusargs("victim_snoop");
+    foreach (u_core.pool[i])
+    if (store_lines == 0 || i < store_lines) u_store.pool.push_back(u_core.pool[i]);
     if (starve_period != 0) begin
       fork
         while (starve_period != 0) begin
@@ -687,10 +872,16 @@ module gl_tb_top
           ensure_line(u_home.peers[p].pool[i]);
         end
       end
+      u_store.pool.delete();
+      for (int i = 0; i < int'(stream); i++) begin
+        u_store.pool.push_back(u_core.stream_base + LineW'(i * NumSets));
+        ensure_line(u_store.pool[i]);
+      end
     end
 
     // first reset, from whatever state the cache powers up in
-    u_core.traffic = 1'b1;
+    u_core.traffic  = 1'b1;
+    u_store.traffic = 1'b1;
     wait_cycles(10);
     rst_n <= 1'b1;
     peer_traffic = (u_home.num_peers != 0);
@@ -768,11 +959,14 @@ module gl_tb_top
       reset_cache(reset_len);
     end
 
+    if (directed) run_directed();
+
     // drain
-    while (!(u_core.in_queue >= u_core.num_loads && u_core.done())) begin
+    while (!(u_core.in_queue >= u_core.num_loads && u_core.done() && u_store.done())) begin
       @(posedge clk);
       check_watchdog();
     end
+    wait_store_buffer("the last store");
     draining = 1'b1;
     peer_traffic = 1'b0;
     starve_period = 0;
@@ -808,7 +1002,10 @@ module gl_tb_top
     end
     if (measure == "stream") report_stream();
     if (measure == "hits") report_hits(answered_before, measure_start);
+    if (store_port) final_sweep();
     finish_test();
   end
+
+  `include "gl_tb_directed.svh"
 
 endmodule
