@@ -106,7 +106,7 @@ A notice slot is never reserved, because a full notice queue folds into one
 ``all_lines`` notice. The bank queue has an entry for every fill buffer,
 victim buffer and snoop data buffer line, so it never fills either.
 
-Two exceptions to this order keep installs moving.
+Three exceptions to this order keep installs, owed data and stores moving.
 
 * A second pass that was refused in one cycle goes ahead of a new install in
   the next. A new install goes ahead of a waiting second pass for one cycle,
@@ -118,8 +118,18 @@ Two exceptions to this order keep installs moving.
   and the install is admitted ahead of it. The counter clears when an
   install is admitted or none waits. Woken snoops and the replay register
   still go first.
+* The two lowest sources, the owed read-out and the store op, get a turn
+  too. A second counter (``low_passed_q``) counts the new snoops and
+  installs admitted while either of them could go, that is an owed read-out
+  with a free snoop data buffer line, or a store op with no snoop waiting in
+  a slot. Once it reaches ``LowPassLimit`` (8), new snoops and installs stand
+  back, and the owed read-out or else the store op is admitted in the next
+  cycle that the replay register, a woken snoop and a row write leave open.
+  A snoop still in T1 holds off the read-out for that one cycle. A second
+  pass may still take a row-write cycle, where neither could go. The counter
+  clears when either is admitted or neither waits.
 
-The turn exists because a same-set operation costs three cycles. An
+The install turn exists because a same-set operation costs three cycles. An
 operation admitted right behind one on the same set is sent back from T1 and
 admitted again. Snoops to one set every two cycles therefore kept SNP in
 valid in every open T0 cycle, and with snoops first no install was ever
@@ -135,6 +145,16 @@ the longest snoop answer is 20 cycles against the bound of 32. The unit test
 ``coh_snoop_flood`` keeps SNP in valid in every cycle on the set of one
 waiting install per fill buffer line. Without the turn none of the six in
 the large build is done after 2000 cycles.
+
+The lowest sources need their own turn for the same reason. Snoops to one
+set every two cycles filled every open T0 cycle, so no store op was admitted
+in 5000 cycles while every snoop was still answered within 20 cycles. Data
+owed to a way stayed there just as long, and loads and stores to that line
+were retried until the watchdog stopped the test. With the turn, the longest
+wait of a store op in the store snoop flood tests is under 50 cycles. A turn
+costs one T0 cycle in nine, plus a return to T0 when the next snoop is on the
+same set, so the longest snoop answer in the same-set store tests rises from
+20 to 26 cycles, still below the bound of 32.
 
 The owed data slots (8) are our addition to the plan. A snoop answered while
 both snoop data buffer lines are busy leaves its data in its way or fill
@@ -202,7 +222,10 @@ I), the victim buffer (unless already stale).
 A first install pass decides as follows.
 
 #. If its fill buffer line owes snoop data, the pass goes back to waiting
-   and releases its reservations.
+   and releases its reservations. The line is not offered again until its
+   owed read-out has copied the data out. The read-out ranks below first
+   passes at T0, so a line retried in every open cycle kept it out, and the
+   snoop's data was never sent.
 #. If a snoop has left the granted state in I, nothing is installed and the
    pass only signals ``inst_done_o``.
 #. Otherwise an invalid way is taken first (state I, not owing, not being
@@ -427,6 +450,13 @@ It leaves out the following, to stay near five minutes.
   gone through the replay register, so the pass counter never gets past one
   and the model cannot show installs starving behind snoops. That case is covered by the unit test ``coh_snoop_flood`` and the
   ``same_set_snoop_flood`` tests of the top-level testbench.
+* The turn of the lowest sources. For the same reason a store request or
+  an owed read-out never waits behind more than one snoop, so the model has
+  no ``LowPassLimit`` counter. The ``stores_snoop_flood`` and
+  ``same_set_stores`` tests of the top-level testbench cover it.
+* The hold on retried first passes. The model still offers a fill buffer
+  line that owes data for its first pass again, which only costs cycles
+  there, because progress is not checked.
 * REQ slots. The reservation count of the fabric port's queue is not
   modelled, so no REQ slot is ever short.
 * The store buffer's back-off. A retried store may ask again in the next

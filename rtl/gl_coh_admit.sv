@@ -103,6 +103,12 @@ module gl_coh_admit
   localparam int unsigned InstPassLimit = 8;
   localparam int unsigned PassCntW = $clog2(InstPassLimit + 1);
 
+  // The owed read-out and the store op rank lowest, so snoops to one set
+  // every two cycles kept them out of T0 for good. Once eight snoops or
+  // installs have gone ahead of a waiting one, one of the two goes next.
+  localparam int unsigned LowPassLimit = 8;
+  localparam int unsigned LowCntW = $clog2(LowPassLimit + 1);
+
   logic                replay_valid_q;
   op_t                 replay_q;
   logic [NumLocks-1:0] slot_valid_q;
@@ -111,6 +117,7 @@ module gl_coh_admit
   logic [ ReqCntW-1:0] req_resv_q;
   logic                pass2_waited_q;  // a second pass was refused last cycle
   logic [PassCntW-1:0] inst_passed_q;  // new snoops admitted ahead of a waiting install
+  logic [ LowCntW-1:0] low_passed_q;  // snoops and installs admitted ahead of the lowest sources
 
   logic                t0_open;
   logic [NumLocks-1:0] wake_req;
@@ -132,6 +139,10 @@ module gl_coh_admit
   logic                inst_want;
   logic                inst_gnt;
   logic                inst_turn;
+  logic                st_want;
+  logic                owed_want;
+  logic                low_turn;
+  logic                high_gnt;
   op_t                 t0_op;
 
   assign t0_open   = ~t2_row_write_i & ~bounce_i;
@@ -205,10 +216,13 @@ module gl_coh_admit
   assign inst_want = |pass2_req_i | ((inst_valid_i | |retry_req_i) & fill_room);
   assign inst_gnt = src_gnt[SrcPass2] | src_gnt[SrcInst] | src_gnt[SrcRetry];
   assign inst_turn = 32'(inst_passed_q) == InstPassLimit;
+  assign st_want = st_op_valid_i & ~snp_wait_o;
+  assign owed_want = owed_req_i & (|sdb_free_i);
+  assign low_turn = 32'(low_passed_q) == LowPassLimit & (st_want | owed_want);
   assign snoop_ok = t0_open & ~replay_valid_q & ~(|wake_req) & rsp_room & owed_room_i
-                    & ~(inst_turn & inst_want);
+                    & ~(inst_turn & inst_want) & ~low_turn;
   assign inst_ok = t0_open & ~replay_valid_q & ~(|wake_req) & ~(snp_valid_i & snoop_ok)
-                   & ~(|pass2_req_i & pass2_waited_q) & fill_room;
+                   & ~(|pass2_req_i & pass2_waited_q) & fill_room & ~low_turn;
   assign owed_ok = owed_req_i & (|sdb_free_i) & ~(t1_valid_i & t1_op_i.kind == OpSnoop);
   assign snp_stop_o = ~snoop_ok;
   assign inst_stop_o = ~inst_ok;
@@ -223,6 +237,7 @@ module gl_coh_admit
     early_req[SrcRetry]  = |retry_req_i & fill_room;
     early_req[SrcOwed]   = owed_ok;
     if (!t0_open) early_req = '0;
+    if (low_turn) early_req[SrcRetry:SrcSnoop] = '0;
     if (t2_row_write_i && !bounce_i) early_req[SrcPass2] = |pass2_req_i;
   end
 
@@ -264,6 +279,22 @@ module gl_coh_admit
       inst_passed_q <= '0;
     end else if (src_gnt[SrcSnoop] && inst_want) begin
       inst_passed_q <= inst_passed_q + PassCntW'(1);
+    end
+  end
+
+  // TURN OF THE LOWEST SOURCES
+  // A second pass in a row-write cycle takes no cycle the lowest sources
+  // could use. The turn can lose one cycle to a snoop still in T1, which
+  // holds off the owed read-out.
+  assign high_gnt = |src_gnt[SrcRetry:SrcSnoop] & t0_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_passed_q <= '0;
+    end else if (!(st_op_valid_i || owed_req_i) || src_gnt[SrcOwed] || src_gnt[SrcStore]) begin
+      low_passed_q <= '0;
+    end else if ((st_want || owed_want) && high_gnt) begin
+      low_passed_q <= low_passed_q + LowCntW'(1);
     end
   end
 
@@ -415,8 +446,21 @@ module gl_coh_admit
 
   a_inst_turn_taken :
   assert property (disable iff (!rst_ni)
-                   inst_turn & inst_want & t0_open & ~replay_valid_q & ~(|wake_req)
+                   inst_turn & inst_want & t0_open & ~replay_valid_q & ~(|wake_req) & ~low_turn
                    |-> inst_gnt);
+
+  // no snoop or install goes during the turn of the lowest sources
+  a_low_turn :
+  assert property (disable iff (!rst_ni) low_turn & t0_open |-> !high_gnt);
+
+  // a store op with no owed read-out ready goes in its turn
+  a_low_turn_store :
+  assert property (disable iff (!rst_ni)
+                   low_turn & st_want & ~owed_ok & t0_open & ~replay_valid_q & ~(|wake_req)
+                   |-> src_gnt[SrcStore]);
+
+  a_low_passed_bound :
+  assert property (disable iff (!rst_ni) 32'(low_passed_q) <= LowPassLimit);
 
   a_inst_passed_bound :
   assert property (disable iff (!rst_ni) 32'(inst_passed_q) <= InstPassLimit);

@@ -92,8 +92,10 @@ module gl_coh_track
       for (int unsigned o = 0; o < NumOwed; o++) begin
         owes_o[e] |= owed_phase_q[o] == OwedFb && owed_fb_q[o] == FbW'(e);
       end
+      // A line that owes snoop data stays out of both passes until its
+      // read-out, which ranks below them at T0, has copied the data out.
       pass2_req_o[e] = fb_phase_q[e] == FbReady && !owes_o[e];
-      retry_req_o[e] = fb_phase_q[e] == FbRetry;
+      retry_req_o[e] = fb_phase_q[e] == FbRetry && !owes_o[e];
       filling_o[e]   = fb_phase_q[e] == FbWrite || fb_phase_q[e] == FbReady
                        || fb_phase_q[e] == FbPass2;
     end
