@@ -46,7 +46,7 @@ for list in dv/*/tests.list; do
       exit 2
     fi
     seen[$name]=$list
-    if [[ -n $pattern && $name != *$pattern* ]]; then
+    if [[ -n $pattern && ! $name =~ $pattern ]]; then
       continue
     fi
     names+=("$name")
