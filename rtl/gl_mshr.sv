@@ -213,7 +213,6 @@ module gl_mshr
   logic         [ NumMshr-1:0]               mshr_crit_beat;
   logic         [ NumMshr-1:0][    CntW-1:0] mshr_count;
   logic         [ NumPend-1:0]               pend_valid;
-  logic         [ NumPend-1:0]               pend_upgrade;
   logic         [ NumPend-1:0][   LineW-1:0] pend_line;
   logic         [ NumPend-1:0][    CntW-1:0] pend_count;
   logic         [PendIdxW-1:0]               pend_tail;
@@ -249,9 +248,12 @@ module gl_mshr
   gl_mshr_alloc #(
     .Cfg(Cfg)
   ) u_alloc (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
     .req_valid_i   (req_valid),
     .req_line_i    (req_line),
     .req_load_i    (req_load),
+    .req_upgrade_i (req_upgrade),
     .mshr_free_i   (mshr_free),
     .mshr_busy_i   (mshr_busy),
     .mshr_open_i   (mshr_open),
@@ -259,7 +261,6 @@ module gl_mshr
     .mshr_line_i   (mshr_line),
     .mshr_count_i  (mshr_count),
     .pend_valid_i  (pend_valid),
-    .pend_upgrade_i(pend_upgrade),
     .pend_line_i   (pend_line),
     .pend_count_i  (pend_count),
     .pend_tail_i   (pend_tail),
@@ -486,7 +487,6 @@ module gl_mshr
     .crit_beat_o        (mshr_crit_beat),
     .count_o            (mshr_count),
     .pend_valid_o       (pend_valid),
-    .pend_upgrade_o     (pend_upgrade),
     .pend_line_o        (pend_line),
     .pend_count_o       (pend_count),
     .pend_tail_o        (pend_tail),

@@ -15,10 +15,14 @@ module gl_mshr_alloc
   localparam int unsigned PendIdxW = $clog2(NumPend),
   localparam int unsigned PendCntW = $clog2(NumPend + 1)
 ) (
+  input logic clk_i,
+  input logic rst_ni,
+
   // REQUESTS, PIPES FIRST, PERMISSION PORT LAST
   input  logic         [  NumReq-1:0]            req_valid_i,
   input  logic         [  NumReq-1:0][LineW-1:0] req_line_i,
   input  logic         [  NumReq-1:0]            req_load_i,
+  input  logic         [  NumReq-1:0]            req_upgrade_i,
   // MSHRS
   input  logic         [ NumMshr-1:0]            mshr_free_i,
   input  logic         [ NumMshr-1:0]            mshr_busy_i,
@@ -28,7 +32,6 @@ module gl_mshr_alloc
   input  logic         [ NumMshr-1:0][ CntW-1:0] mshr_count_i,
   // PENDING-MISS QUEUE
   input  logic         [ NumPend-1:0]            pend_valid_i,
-  input  logic         [ NumPend-1:0]            pend_upgrade_i,
   input  logic         [ NumPend-1:0][LineW-1:0] pend_line_i,
   input  logic         [ NumPend-1:0][ CntW-1:0] pend_count_i,
   input  logic         [PendIdxW-1:0]            pend_tail_i,
@@ -55,6 +58,9 @@ module gl_mshr_alloc
 
   localparam int unsigned NumPick = NumReq + 1;
   localparam int unsigned ReqW = $clog2(NumReq + 1);
+  localparam int unsigned PermReq = NumReq - 1;
+  localparam int unsigned HoldCycles = 64;
+  localparam int unsigned HoldW = $clog2(HoldCycles + 1);
 
   // FREE MSHR PICKS
   logic [NumPick-1:0][IdxW-1:0] pick_index;
@@ -93,7 +99,6 @@ module gl_mshr_alloc
   logic [NumReq-1:0]           hit_mshr_open;
   logic [NumReq-1:0]           hit_mshr_upgrade;
   logic [NumReq-1:0]           hit_pend;
-  logic [NumReq-1:0]           hit_pend_upgrade;
   logic [NumReq-1:0][IdxW-1:0] hit_index;
   logic [NumReq-1:0][CntW-1:0] hit_count;
 
@@ -110,7 +115,6 @@ module gl_mshr_alloc
       hit_mshr_open[r]    = 1'b0;
       hit_mshr_upgrade[r] = 1'b0;
       hit_pend[r]         = 1'b0;
-      hit_pend_upgrade[r] = 1'b0;
       hit_index[r]        = '0;
       hit_count[r]        = '0;
 
@@ -132,11 +136,10 @@ module gl_mshr_alloc
 
       for (int unsigned q = 0; q < NumPend; q++) begin
         logic match;
-        match               = pend_valid_i[q] && pend_line_i[q] == req_line_i[r];
-        hit_pend[r]         = hit_pend[r] | match;
-        hit_pend_upgrade[r] = hit_pend_upgrade[r] | (match & pend_upgrade_i[q]);
-        hit_index[r]        = hit_index[r] | ({IdxW{match}} & IdxW'(q));
-        hit_count[r]        = hit_count[r] | ({CntW{match}} & pend_count_i[q]);
+        match        = pend_valid_i[q] && pend_line_i[q] == req_line_i[r];
+        hit_pend[r]  = hit_pend[r] | match;
+        hit_index[r] = hit_index[r] | ({IdxW{match}} & IdxW'(q));
+        hit_count[r] = hit_count[r] | ({CntW{match}} & pend_count_i[q]);
       end
 
       // an open fill buffer line also matches its own MSHR, so it overrides that hit
@@ -156,6 +159,20 @@ module gl_mshr_alloc
       end
     end
   end
+
+  // LOAD HOLD
+  // A permission miss refused for lack of room keeps load misses off new MSHRs and queue
+  // entries until a permission miss takes one. Retried loads ask in almost every cycle and a
+  // refused store only every few, so without the hold the loads take every entry that frees.
+  // The hold lapses HoldCycles after the last refusal, because the refused miss may never
+  // come back, for example an SC whose reservation is lost before it asks again.
+  logic [ HoldW-1:0] hold_q;
+  logic              hold;
+  logic [NumReq-1:0] no_room;  // refused for lack of room
+  logic              perm_no_room;
+  logic              perm_entered;
+
+  assign hold = hold_q != '0;
 
   // DECISIONS IN REQUESTER ORDER
   always_comb begin
@@ -187,14 +204,16 @@ module gl_mshr_alloc
       slot_o[r]     = '0;
       fresh_o[r]    = 1'b0;
       joined[r]     = 1'b0;
+      no_room[r]    = 1'b0;
 
-      // earlier requests of this line in this cycle
+      // Earlier requests of this line that got a slot in this cycle. A refused one does not
+      // count, so a permission miss can still open the line that a held load was refused.
       same_earlier  = '0;
       earlier_slots = '0;
       for (int unsigned e = 0; e < r; e++) begin
-        if (req_valid_i[e] && req_line_i[e] == req_line_i[r]) begin
+        if (req_valid_i[e] && joined[e] && req_line_i[e] == req_line_i[r]) begin
           same_earlier[e] = 1'b1;
-          if (joined[e]) earlier_slots = earlier_slots + 1'b1;
+          earlier_slots   = earlier_slots + 1'b1;
         end
       end
 
@@ -210,7 +229,7 @@ module gl_mshr_alloc
         end else if (hit_mshr[r]) begin
           to_mshr_o[r] = hit_mshr_open[r] && !(req_load_i[r] && hit_mshr_upgrade[r]);
         end else begin
-          to_pend_o[r] = !(req_load_i[r] && hit_pend_upgrade[r]);
+          to_pend_o[r] = 1'b1;
         end
         if ((to_fb_o[r] || to_mshr_o[r] || to_pend_o[r]) && slot < (CntW + 1)'(NumTgt)) begin
           res_o[r]   = MissMerge;
@@ -239,6 +258,8 @@ module gl_mshr_alloc
           to_mshr_o[r] = 1'b0;
           to_pend_o[r] = 1'b0;
         end
+      end else if (hold && req_load_i[r]) begin
+        res_o[r] = MissRetry;
       end else if (pick_valid[num_alloc+ReqW'(pend_claim_i)]) begin
         res_o[r]     = MissAlloc;
         joined[r]    = 1'b1;
@@ -246,7 +267,8 @@ module gl_mshr_alloc
         to_mshr_o[r] = 1'b1;
         index_o[r]   = pick_index[num_alloc+ReqW'(pend_claim_i)];
         num_alloc    = num_alloc + 1'b1;
-      end else if (pend_room > (PendCntW + 1)'(num_queue)) begin
+      end else if (!req_upgrade_i[r] && pend_room > (PendCntW + 1)'(num_queue)) begin
+        // An Upgrade never waits in the queue, where the victim choice and snoops miss it.
         res_o[r]     = MissQueue;
         joined[r]    = 1'b1;
         fresh_o[r]   = 1'b1;
@@ -255,8 +277,53 @@ module gl_mshr_alloc
         if (pend_slot >= NumPend) pend_slot = pend_slot - NumPend;
         index_o[r] = IdxW'(pend_slot);
         num_queue  = num_queue + 1'b1;
+      end else begin
+        no_room[r] = 1'b1;
       end
     end
   end
+
+  assign perm_no_room = req_valid_i[PermReq] && no_room[PermReq];
+  assign perm_entered = fresh_o[PermReq];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= '0;
+    else if (perm_entered) hold_q <= '0;
+    else if (perm_no_room) hold_q <= HoldW'(HoldCycles);
+    else if (hold) hold_q <= hold_q - 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  for (genvar r = 0; r < NumReq; r++) begin : gen_rules
+    // an Upgrade is in an MSHR or nowhere
+    a_upgrade_not_queued :
+    assert property (req_valid_i[r] && req_upgrade_i[r] |-> !(to_pend_o[r] && fresh_o[r]));
+    // held loads only merge
+    a_hold_loads :
+    assert property (hold && req_valid_i[r] && req_load_i[r] |-> !fresh_o[r]);
+  end
+
+  // loads are held from the cycle after a permission miss was refused for room
+  a_hold_after_refusal :
+  assert property (perm_no_room |=> hold);
+  // a permission miss is refused for room only when the loads and the queue head took every
+  // free MSHR
+  int unsigned loads_opened;
+
+  always_comb begin
+    loads_opened = 0;
+    for (int unsigned r = 0; r < PermReq; r++) begin
+      if (to_mshr_o[r] && fresh_o[r]) loads_opened++;
+    end
+  end
+
+  a_no_room_no_mshr :
+  assert property (perm_no_room |-> $countones(mshr_free_i) <= loads_opened + 32'(pend_claim_i));
+`endif
 
 endmodule

@@ -76,12 +76,11 @@ module gl_mshr_entry
 
   // PENDING-MISS QUEUE STATUS
   output logic [ NumPend-1:0]            pend_valid_o,
-  output logic [ NumPend-1:0]            pend_upgrade_o,
   output logic [ NumPend-1:0][LineW-1:0] pend_line_o,
   output logic [ NumPend-1:0][ CntW-1:0] pend_count_o,
   output logic [PendIdxW-1:0]            pend_tail_o,
   output logic [PendCntW-1:0]            pend_used_o,
-  output logic                           pend_claim_o,    // head takes a free MSHR
+  output logic                           pend_claim_o,  // head takes a free MSHR
 
   // LIST HANDED TO THE FILL BUFFER
   output logic    [ LineW-1:0] beat_line_o,
@@ -171,10 +170,9 @@ module gl_mshr_entry
       logic [PendIdxW:0] age;
       age = (PendIdxW + 1)'(q) + (PendIdxW + 1)'(NumPend) - (PendIdxW + 1)'(pend_head_q);
       if (age >= (PendIdxW + 1)'(NumPend)) age = age - (PendIdxW + 1)'(NumPend);
-      pend_valid_o[q]   = age < pend_used_q;
-      pend_upgrade_o[q] = pend_q[q].upgrade;
-      pend_line_o[q]    = pend_q[q].line;
-      pend_count_o[q]   = pend_q[q].list.count;
+      pend_valid_o[q] = age < pend_used_q;
+      pend_line_o[q]  = pend_q[q].line;
+      pend_count_o[q] = pend_q[q].list.count;
     end
     begin
       logic [PendIdxW:0] tail;
@@ -410,8 +408,13 @@ module gl_mshr_entry
   default disable iff (!rst_ni);
 
   logic list_overflow;
+  logic pend_upgrade;
 
   always_comb begin
+    pend_upgrade = 1'b0;
+    for (int unsigned q = 0; q < NumPend; q++) begin
+      if (pend_valid_o[q] && pend_q[q].upgrade) pend_upgrade = 1'b1;
+    end
     list_overflow = 1'b0;
     for (int unsigned i = 0; i < NumMshr; i++) begin
       if (busy_o[i] && 32'(count_o[i]) > NumTgt) list_overflow = 1'b1;
@@ -426,6 +429,9 @@ module gl_mshr_entry
   assert property (!list_overflow);
   a_pend_bound :
   assert property (32'(pend_used_q) <= NumPend);
+  // an Upgrade never waits in the queue, out of the state pipe's view
+  a_pend_no_upgrade :
+  assert property (!pend_upgrade);
   // a queue head taking an MSHR is on REQ in the next cycle
   a_head_req_next :
   assert property (head_move |=> sending_o != '0);

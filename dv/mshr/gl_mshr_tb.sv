@@ -30,6 +30,10 @@ module gl_mshr_tb;
   localparam int StreamLoop = 43;
   localparam int StreamStart = 500;
   localparam int StreamEnd = 2500;
+  // loads stay off new entries for this long after a permission miss is refused for room
+  localparam int HoldCycles = 64;
+  // a refused store asks again after its back-off and the state pipe's stages
+  localparam int StoreRetryGap = 8;
 
   // DUT CONNECTIONS
   logic                                          clk;
@@ -192,6 +196,7 @@ module gl_mshr_tb;
   bit    inject_mode;
   bit    reset_mode;
   bit    notice_mode;
+  bit    starve_mode;
   bit    issuing;
 
   // probabilities in percent
@@ -204,6 +209,7 @@ module gl_mshr_tb;
   int    p_ack_stop;
   int    p_hot;
   int    p_mark;
+  int    p_upgrade;
   int    lat_min;
   int    lat_max;
 
@@ -278,6 +284,18 @@ module gl_mshr_tb;
   int amo_busy;
   miss_c amo_miss;
 
+  // stores that ask again after a refusal, in the starvation run
+  bit st_asking[NumSt];
+  logic [LineW-1:0] st_line[NumSt];
+  bit st_upgrade[NumSt];
+  int st_due[NumSt];
+  int st_refused_at[NumSt];  // first refusal, -1 before
+  int longest_store_wait;
+  int store_wait_bound;
+
+  // load hold after a permission miss refused for room
+  int hold_left;
+
   // expectations carried to the next cycle
   bit req_expect;
   bit req_expect_exact;
@@ -304,6 +322,11 @@ module gl_mshr_tb;
   int n_injected;
   int n_resets;
   int window_fills;
+  int n_upgrade_refused;  // Upgrade refused with every MSHR busy and queue room left
+  int n_unique_queued;  // permission miss for a read queued
+  int n_loads_held;  // load refused by the hold although it had room
+  int n_held_perm_taken;  // permission miss took an entry while loads were held
+  int n_hold_lapsed;
 
   // notice marks: a mark arriving while covered loads remain merges into their cover
   load_c mark_loads[$];  // covered, maybe answered since
@@ -382,6 +405,37 @@ module gl_mshr_tb;
     err_clear         = 1'b0;
   endtask
 
+  // A store buffer in miniature: an entry refused for room asks again for the same line after
+  // StoreRetryGap cycles, and the entry due first goes ahead of a new store.
+  task automatic drive_store_retries();
+    int pick;
+    int free_entries[$];
+    pick = -1;
+    for (int s = 0; s < NumSt; s++) begin
+      if (st_asking[s] && st_due[s] <= cyc && (pick < 0 || st_due[s] < st_due[pick])) pick = s;
+      if (!st_asking[s] && st_busy[s] == 0) free_entries.push_back(s);
+    end
+    if (pick < 0 && issuing && free_entries.size() != 0 && chance(p_perm)) begin
+      pick                = free_entries[urand(0, free_entries.size()-1)];
+      st_asking[pick]     = 1'b1;
+      st_line[pick]       = pool[urand(0, PoolSize-1)];
+      st_upgrade[pick]    = chance(p_upgrade);
+      st_refused_at[pick] = -1;
+    end
+    if (pick < 0) return;
+    issued_store        = pick;
+    perm_valid          = 1'b1;
+    perm_req.line       = st_line[pick];
+    perm_req.unique_req = 1'b1;
+    perm_req.upgrade    = st_upgrade[pick];
+    perm_req.tgt.kind   = TgtStore;
+    perm_req.tgt.id     = LdIdW'(pick);
+    perm_req.tgt.pipe   = 1'b0;
+    perm_req.tgt.offset = '0;
+    perm_req.tgt.size   = SizeD;
+    perm_req.tgt.sign   = 1'b0;
+  endtask
+
   task automatic drive_core();
     load_c picked[NumPipes];
     for (int p = 0; p < NumPipes; p++) begin
@@ -390,13 +444,17 @@ module gl_mshr_tb;
     end
     issued_store = -1;
     issued_amo   = 1'b0;
-    if (!issuing) return;
+    // refused stores keep asking while the run drains
+    if (!issuing) begin
+      if (starve_mode) drive_store_retries();
+      return;
+    end
 
-    // loads, retried ones first in the stream run
+    // loads, retried ones first in the stream and starvation runs
     for (int p = 0; p < NumPipes; p++) begin
       load_c ld;
       ld = null;
-      if (stream_mode) begin
+      if (stream_mode || starve_mode) begin
         foreach (loads[k]) begin
           if (ld == null && loads[k].state == LdWait && loads[k].pipe == p) ld = loads[k];
         end
@@ -433,12 +491,14 @@ module gl_mshr_tb;
     end
 
     // store and atomic permission misses
-    if (!stream_mode && chance(p_perm)) begin
+    if (starve_mode) begin
+      drive_store_retries();
+    end else if (!stream_mode && chance(p_perm)) begin
       int free_entries[$];
       for (int s = 0; s < NumSt; s++) if (st_busy[s] == 0) free_entries.push_back(s);
       perm_req.line       = random_line();
       perm_req.unique_req = 1'b1;
-      perm_req.upgrade    = chance(30);
+      perm_req.upgrade    = chance(p_upgrade);
       perm_req.tgt.pipe   = 1'b0;
       perm_req.tgt.offset = 6'(urand(0, 7) * 8);
       perm_req.tgt.size   = SizeD;
@@ -599,15 +659,23 @@ module gl_mshr_tb;
     return 1'b0;
   endfunction
 
+  // An Upgrade takes only an MSHR. A permission miss refused for room holds loads off new
+  // entries until a permission miss takes one, or for HoldCycles after the last such refusal.
   task automatic check_requests();
     int free_start;
     int queue_start;
     int claim;
     int queued;
-    free_start  = NumMshr - mshr_used;
-    queue_start = pend_fifo.size();
-    claim       = (queue_start > 0 && free_start > 0) ? 1 : 0;
-    queued      = 0;
+    bit held;
+    bit perm_refused_room;
+    bit perm_entered;
+    free_start        = NumMshr - mshr_used;
+    queue_start       = pend_fifo.size();
+    claim             = (queue_start > 0 && free_start > 0) ? 1 : 0;
+    queued            = 0;
+    held              = hold_left > 0;
+    perm_refused_room = 1'b0;
+    perm_entered      = 1'b0;
 
     for (int r = 0; r < NumReq; r++) begin
       bit                       valid;
@@ -637,12 +705,22 @@ module gl_mshr_tb;
         if (m.phase == PhFill || m.granted || (is_load && m.upgrade) || m.count >= NumTgt)
           expect_res = MissRetry;
         else expect_res = MissMerge;
+      end else if (is_load && held) begin
+        expect_res = MissRetry;
+        if (NumMshr - mshr_used - claim > 0 || NumPend - queue_start - queued > 0) n_loads_held++;
       end else if (NumMshr - mshr_used - claim > 0) begin
         expect_res = MissAlloc;
-      end else if (NumPend - queue_start - queued > 0) begin
+      end else if (!(!is_load && perm_req.upgrade) && NumPend - queue_start - queued > 0) begin
         expect_res = MissQueue;
       end else begin
         expect_res = MissRetry;
+        if (!is_load) perm_refused_room = 1'b1;
+        if (!is_load && perm_req.upgrade && NumPend - queue_start - queued > 0) n_upgrade_refused++;
+      end
+      if (!is_load && (expect_res == MissAlloc || expect_res == MissQueue)) begin
+        perm_entered = 1'b1;
+        if (held) n_held_perm_taken++;
+        if (expect_res == MissQueue) n_unique_queued++;
       end
 
       if (got != expect_res) begin
@@ -709,6 +787,28 @@ module gl_mshr_tb;
           st_miss[issued_store] = m;
         end
       end
+
+      // the starvation run's stores ask again until they are taken
+      if (starve_mode && !is_load) begin
+        if (expect_res == MissRetry) begin
+          if (st_refused_at[issued_store] < 0) st_refused_at[issued_store] = cyc;
+          st_due[issued_store] = cyc + StoreRetryGap;
+        end else begin
+          if (st_refused_at[issued_store] >= 0 &&
+              cyc - st_refused_at[issued_store] > longest_store_wait)
+            longest_store_wait = cyc - st_refused_at[issued_store];
+          st_asking[issued_store] = 1'b0;
+        end
+      end
+    end
+
+    if (perm_entered) begin
+      hold_left = 0;
+    end else if (perm_refused_room) begin
+      hold_left = HoldCycles;
+    end else if (hold_left > 0) begin
+      hold_left--;
+      if (hold_left == 0) n_hold_lapsed++;
     end
   endtask
 
@@ -1246,11 +1346,13 @@ module gl_mshr_tb;
       upg_ack_owed[i]  = null;
     end
     for (int s = 0; s < NumSt; s++) begin
-      st_busy[s] = 0;
-      st_miss[s] = null;
+      st_busy[s]   = 0;
+      st_miss[s]   = null;
+      st_asking[s] = 1'b0;
     end
-    amo_busy = 0;
-    amo_miss = null;
+    amo_busy  = 0;
+    amo_miss  = null;
+    hold_left = 0;
   endtask
 
   // one cycle: drive after the falling edge, then judge the transfers of the cycle
@@ -1291,7 +1393,7 @@ module gl_mshr_tb;
 
   function automatic bit quiet();
     return !busy && beats.size() == 0 && !dat_busy && comps.size() == 0 && dones.size() == 0 &&
-        active.size() == 0 && pend_fifo.size() == 0;
+        active.size() == 0 && pend_fifo.size() == 0 && st_asking.sum() with (int'(item)) == 0;
   endfunction
 
   task automatic final_checks();
@@ -1299,8 +1401,10 @@ module gl_mshr_tb;
       if (loads[k].state == LdAccepted)
         fail($sformatf("id %0d accepted but never answered", loads[k].id));
     end
-    for (int s = 0; s < NumSt; s++)
+    for (int s = 0; s < NumSt; s++) begin
       if (st_busy[s] != 0) fail($sformatf("store entry %0d never woken", s));
+      if (st_asking[s]) fail($sformatf("store entry %0d was never taken", s));
+    end
     if (amo_busy != 0) fail("atomic never woken");
     for (int i = 0; i < NumMshr; i++) begin
       if (fill_ack_owed[i] != 0) fail($sformatf("txn %0d owes %0d CompAck", i, fill_ack_owed[i]));
@@ -1337,8 +1441,10 @@ module gl_mshr_tb;
     inject_mode = test == "proto";
     reset_mode  = test == "reset";
     notice_mode = test == "notice";
+    starve_mode = test == "starve";
     p_issue     = 60;
     p_perm      = 12;
+    p_upgrade   = 30;
     p_kill      = 3;
     p_req_stop  = 30;
     p_fill_stop = 30;
@@ -1363,7 +1469,28 @@ module gl_mshr_tb;
       lat_min = 30;
       lat_max = 120;
     end
+    // long fills keep every MSHR busy while the queue still has room, and most permission
+    // misses are Upgrades
+    if (test == "upgrade_full") begin
+      p_issue   = 90;
+      p_hot     = 10;
+      p_perm    = 25;
+      p_upgrade = 70;
+      lat_min   = 30;
+      lat_max   = 120;
+    end
+    // loads on every pipe in every cycle, as retried loads ask, against stores that ask again
+    // only every StoreRetryGap cycles
+    if (starve_mode) begin
+      p_perm    = 10;
+      p_upgrade = 50;
+      lat_min   = 100;
+      lat_max   = 150;
+    end
     if (stream_mode) run_cycles = StreamEnd + 200;
+    // Each store ahead in retry order takes the entries freed in one round of fills, and a
+    // round ends within two fill latencies, since a queued miss waits for the MSHR it takes.
+    store_wait_bound = NumSt * (2 * lat_max + StoreRetryGap);
 
     for (int k = 0; k < PoolSize; k++) begin
       // half the pool shares one set, to stress the compare on the upper bits
@@ -1448,6 +1575,17 @@ module gl_mshr_tb;
     end
     if (test != "stream") begin
       if (n_answers == 0 || n_fills == 0) fail("run made no fills");
+    end
+    $display(
+        "permission misses: Upgrades refused with queue room %0d, reads queued %0d; loads held %0d, taken while held %0d, holds lapsed %0d",
+        n_upgrade_refused, n_unique_queued, n_loads_held, n_held_perm_taken, n_hold_lapsed);
+    if (test == "upgrade_full" && (n_upgrade_refused == 0 || n_unique_queued == 0))
+      fail("Upgrade run missed one of its cases");
+    if (starve_mode) begin
+      $display("longest wait of a refused store %0d cycles, bound %0d", longest_store_wait,
+               store_wait_bound);
+      if (n_loads_held == 0 || n_held_perm_taken == 0) fail("starvation run never held a load");
+      if (longest_store_wait > store_wait_bound) fail("a refused store waited past the bound");
     end
     if (notice_mode) begin
       $display(
