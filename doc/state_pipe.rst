@@ -25,6 +25,9 @@ buffers, the RSP queue and the notice queue.
    * - ``gl_coh_decide``
      - T1: the T1 register, the compares of ``gl_coh_lookup`` and the
        decision tables below
+   * - ``gl_coh_maint``
+     - T1 decisions of the atomic ops (LR, SC, AMO, CBOs, walk steps) and of
+       the WbGo pass
    * - ``gl_coh_write``
      - T2: the T2 register, tag, state and micro-tag writes, messages, store
        results and permission misses
@@ -34,6 +37,8 @@ buffers, the RSP queue and the notice queue.
      - victim buffer, snoop data buffer, bank queue, DAT out
    * - ``gl_coh_notice``
      - eviction notice queue
+   * - ``gl_coh_result``
+     - end of an atomic writeback (``amo_wb_done_o``), result checks
 
 Operations
 ----------
@@ -63,13 +68,22 @@ Operations
    * - store permission
      - a store buffer entry asking to write its line (``st_op_i``). It is
        answered on ``st_res_o`` and may send a permission miss to the MSHRs.
+   * - atomic op
+     - an op of the atomic unit (``amo_op_i``): an LR, SC or AMO asking for
+       its line in E or M (``AmoOpUnique``), a CBO clean (``AmoOpClean``), a
+       CBO flush or inval (``AmoOpFlush``), or one way of one set for the
+       flush-all walk (``AmoOpWalk``). It is answered on ``amo_res_o`` and
+       may send a permission miss with a ``TgtAmo`` target.
+   * - WbGo pass
+     - a WriteClean entry of the victim buffer that has taken WbGo. It reads
+       the pinned way into the entry and writes M to E or O to S.
 
-Atomics, CBOs and the flush walker are later operations of the same pipe.
 The line locks and LR hold windows of the store buffer and the atomic unit
 reach ``gl_coh`` as inputs (``lock_valid_i``, ``lock_line_i``,
 ``lock_way_i``), one entry per locked or held line. Slots
-``[NumStLocks-1:0]`` belong to the store buffer and the rest to the atomic
-unit.
+``[NumStLocks-1:0]`` belong to the store buffer. Slot ``NumStLocks`` is the
+atomic unit's read-modify-write lock and slot ``NumStLocks+1`` its LR hold
+window.
 
 T0: admission
 -------------
@@ -99,8 +113,14 @@ source in this list that can go is admitted.
      - a victim buffer line and a REQ slot
    * - owed read-out
      - a snoop data buffer line, in a cycle without a snoop in T1
+   * - WbGo pass
+     - nothing
    * - store buffer op
      - nothing, and only while ``snp_wait_o`` is low
+   * - atomic op
+     - a victim buffer line and a REQ slot for a CBO or walk step, nothing
+       for an LR, SC or AMO. Only while ``snp_wait_o`` is low, unless
+       ``sc`` is set
 
 A notice slot is never reserved, because a full notice queue folds into one
 ``all_lines`` notice. The bank queue has an entry for every fill buffer,
@@ -118,13 +138,15 @@ Three exceptions to this order keep installs, owed data and stores moving.
   and the install is admitted ahead of it. The counter clears when an
   install is admitted or none waits. Woken snoops and the replay register
   still go first.
-* The two lowest sources, the owed read-out and the store op, get a turn
-  too. A second counter (``low_passed_q``) counts the new snoops and
-  installs admitted while either of them could go, that is an owed read-out
-  with a free snoop data buffer line, or a store op with no snoop waiting in
-  a slot. Once it reaches ``LowPassLimit`` (8), new snoops and installs stand
-  back, and the owed read-out or else the store op is admitted in the next
-  cycle that the replay register, a woken snoop and a row write leave open.
+* The lowest sources, the owed read-out, the WbGo pass, the store op and the
+  atomic op, get a turn too. A second counter (``low_passed_q``) counts the
+  new snoops and installs admitted while one of them could go, that is an
+  owed read-out with a free snoop data buffer line, a WbGo pass, a store op
+  with no snoop waiting in a slot, or an atomic op that may pass the wait
+  slots and has its reservations. Once it reaches ``LowPassLimit`` (8), new
+  snoops and installs stand back, and the first of the lowest sources in
+  the order above is admitted in the next cycle that the replay register, a
+  woken snoop and a row write leave open.
   A snoop still in T1 holds off the read-out for that one cycle. A second
   pass may still take a row-write cycle, where neither could go. The counter
   clears when either is admitted or neither waits.
@@ -155,6 +177,16 @@ wait of a store op in the store snoop flood tests is under 50 cycles. A turn
 costs one T0 cycle in nine, plus a return to T0 when the next snoop is on the
 same set, so the longest snoop answer in the same-set store tests rises from
 20 to 26 cycles, still below the bound of 32.
+
+The WbGo pass ranks right below the owed read-out for the same reason as
+the read-out. It sends data that the fabric already waits for, because the
+home keeps the line busy from WbGo until the WbData, and it needs no
+reservation, since the bank queue has an entry for every victim buffer line.
+It ranks above the store and atomic ops, which open new work on lines and
+can wait, and it shares their turn so that snoops cannot keep it out.
+
+The store buffer and the atomic unit never compete in practice, because the
+unit sends nothing until the store buffer is empty and holds it there.
 
 The owed data slots (8) are our addition to the plan. A snoop answered while
 both snoop data buffer lines are busy leaves its data in its way or fill
@@ -230,9 +262,10 @@ A first install pass decides as follows.
    pass only signals ``inst_done_o``.
 #. Otherwise an invalid way is taken first (state I, not owing, not being
    filled by another install). Failing that, the tree pseudo-LRU walk takes a
-   way that is not locked, not owing, not being filled, and not in S or O
-   while an MSHR of the same set holds an Upgrade. The set compare is cheaper
-   than a tag compare per MSHR and way, and it only ever skips more ways.
+   way that is not locked, not owing, not being filled, not pinned by a
+   WriteClean, and not in S or O while an MSHR of the same set holds an
+   Upgrade. The set compare is cheaper than a tag compare per MSHR and way,
+   and it only ever skips more ways.
 #. With no such way, the pass goes back to waiting.
 
 A second pass whose fill buffer line owes snoop data goes back to waiting
@@ -252,6 +285,8 @@ when its tag matches and its owing flag is set, whatever its state.
      - StRetry
    * - in a way in E or M, not owing
      - StGrant with the way, and T2 writes M if the state was E
+   * - in a way in O pinned by a WriteClean
+     - StRetry
    * - in a way in S or O, not owing
      - permission miss with ``upgrade`` = 1
    * - in an owing way, in the fill buffer (any state) or in the victim
@@ -275,6 +310,47 @@ in the same cycle on ``perm_res_i``, and T2 turns the answer into the result.
      - StWait (the entry is now a target of an MSHR)
    * - MissRetry
      - StRetry
+
+An atomic op ignores the atomic unit's own lock slots, but not those of the
+store buffer. An LR, SC or AMO takes the first rule that matches.
+
+#. Line locked by a store buffer slot: AmoResRetry.
+#. Line in a way in E or M, not owing: AmoResGrant with the way. T2 writes
+   M when ``write`` is set and the line was in E.
+#. ``sc`` set: AmoResFail, and nothing is sent.
+#. Line owing data, in the fill buffer or the victim buffer, or in O and
+   pinned by a WriteClean: AmoResRetry.
+#. Line in S or O, or absent: a permission miss with ``unique_req`` = 1 and
+   ``upgrade`` set for S or O, whose target has kind ``TgtAmo``. The MSHR
+   answer gives AmoResWait, or AmoResRetry for MissRetry.
+
+A CBO clean or flush takes the first rule that matches.
+
+#. Line locked by a store buffer slot, owing data, pinned, in the fill
+   buffer or the victim buffer, or with an MSHR open for it: AmoResRetry.
+#. Clean of a line in M or O: the reserved victim buffer line becomes a
+   WriteClean entry that pins the way, WriteClean goes on REQ, AmoResWb.
+#. Flush of a line in M or O: the line leaves as a dirty victim does, with
+   WriteBack and notice cause ``EvnMaint``, AmoResWb.
+#. Flush of a line in E or S: Evict, state I, notice ``EvnMaint``,
+   AmoResDone.
+#. Otherwise (clean of E or S, or an absent line): AmoResDone, nothing sent.
+
+A walk step names a set in ``line[SetW-1:0]`` and a way. A way locked by a
+store buffer slot, owing data or pinned gets AmoResRetry. Otherwise a way in
+I gets AmoResDone, and a valid line leaves as under a flush, but the result
+is always AmoResDone. The walker waits for the victim buffer to empty at
+the end.
+
+A WbGo pass goes back to waiting while its line is locked or held by any
+slot, or its way owes data. A locked write may still land in the way, and
+the owing flag must survive the state write.
+
+WriteClean entries hold no data until WbGo, and they pin their way, so the
+way is never a victim and CBOs and walk steps retry on it. A snoop is
+answered from the way as usual. SnpShared turns a pinned M into O, and WbGo
+then turns O into S. A snoop that leaves the line I makes the entry stale,
+and the entry frees at WbStale without sending data.
 
 T2: writes and messages
 -----------------------
@@ -307,6 +383,14 @@ T2: writes and messages
    * - store op
      - ``st_res_o``, and ``perm_req_o`` for a permission miss; state M for a
        grant on a line in E
+   * - atomic op
+     - ``amo_res_o`` and ``perm_req_o`` as for a store op. A line that leaves
+       is written I, a dirty one goes to its victim buffer line with
+       WriteBack and a clean one sends Evict, with an ``EvnMaint`` notice. A
+       WriteClean allocates its entry. Reservations not used are given back
+   * - WbGo pass
+     - state E from M or S from O, and a bank read of the way into the
+       entry, after which WbData leaves
 
 Install ordering follows from the two passes. The victim is I before its
 data can be overwritten, and the fill write sits in the same bank queue
@@ -321,6 +405,12 @@ one cycle after the grant. The victim buffer sends WbData after WbGo, and a
 stale entry frees on WbStale once its SnpData has left. DAT out takes snoop
 data ahead of writebacks, sends the two beats of a line back to back, and
 holds one line in its output buffer.
+
+T2 raises ``touch_valid_o`` with ``touch_line_o`` for every snoop and every
+line that leaves a way, by replacement, CBO or walk, so the atomic unit can
+clear its reservation. ``amo_wb_done_o`` pulses when the victim buffer line
+of the latest AmoResWb has freed, after its WbData has gone to DAT out or
+WbStale has arrived.
 
 Stalls
 ------
@@ -438,12 +528,15 @@ It checks the following.
   is open, an SC is admitted inside its window, a Comp is installed, and two
   installs are between their passes.
 
+CBOs, WriteClean and the flush walker are not in the model. Their rules are
+covered by the unit tests ``coh_amo_*``, including the random tests with
+atomic ops mixed in.
+
 It leaves out the following, to stay near five minutes.
 
 * Loads. Their side is the fill and victim buffer compare, which the model
   has as the rule that a read waits while its line is in either buffer.
 * The eviction notice queue and its order against load responses.
-* CBOs, WriteClean and the flush walker.
 * More than one open snoop. Snoops to other sets appear only as users of the
   snoop data buffer, which they take while a snoop of this set is queued.
   With one open snoop the next one cannot arrive before a bounced install has
@@ -597,3 +690,13 @@ Rules for the neighbouring units
   the StGrant result until the bank write has landed.
 * A store op is answered two cycles after it transfers, or four cycles after
   when it goes back to T0 once. It never waits in a slot.
+* The atomic unit has one op open at a time, and its result comes two
+  cycles after the transfer, or four after a return to T0. After
+  AmoResRetry it sends the op again, and after AmoResWait it waits for
+  ``amo_wake`` or ``amo_wake_err`` of the MSHRs.
+* The atomic unit presents its read-modify-write lock in slot
+  ``NumStLocks`` from the cycle after AmoResGrant until its bank write has
+  landed (for an LR, until its bank read has returned), and the LR hold
+  window in slot ``NumStLocks+1`` from the cycle after the LR's grant. The
+  window closes when an SC on the line starts its locked access, in the
+  same cycle as the lock opens, or when a CBO or flush-all starts.

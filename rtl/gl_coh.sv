@@ -1,4 +1,4 @@
-// Coherence controller: the state pipe for snoops, installs, evictions and stores.
+// Coherence controller: the state pipe for snoops, installs, evictions, stores and atomics.
 module gl_coh
   import gl_pkg::*;
   import gl_coh_pkg::*;
@@ -54,6 +54,16 @@ module gl_coh
   output logic         perm_valid_o,
   output gl_miss_req_t perm_req_o,
   input  gl_miss_res_e perm_res_i,
+
+  // ATOMIC UNIT
+  input  logic                    amo_op_valid_i,
+  input  gl_amo_op_t              amo_op_i,
+  output logic                    amo_op_stop_o,
+  output logic                    amo_res_valid_o,
+  output gl_amo_res_t             amo_res_o,
+  output logic                    amo_wb_done_o,    // writeback of the latest AmoResWb has ended
+  output logic                    touch_valid_o,    // snoop on the line, or the line left a way
+  output logic        [LineW-1:0] touch_line_o,
 
   // FILL BUFFER VIEW
   input  logic      [NumFb-1:0]               fb_valid_i,
@@ -153,6 +163,9 @@ module gl_coh
     logic [OwedW-1:0]  owed;    // reserved or read-out owed slot
     logic [SdbW-1:0]   sdb;     // reserved snoop data buffer line
     logic [StBufW-1:0] entry;   // store buffer entry
+    gl_amo_op_kind_e   amo;
+    logic              write;   // SC or AMO
+    logic              sc;      // SC of a set reservation
   } op_t;
 
   // T1 decision, registered into T2
@@ -175,6 +188,12 @@ module gl_coh
     gl_st_res_kind_e  st_res;     // store result without a permission miss
     logic             perm;       // store sends a permission miss
     logic             upgrade;    // from S or O
+    gl_amo_res_kind_e amo_res;    // atomic result without a permission miss
+    logic             leave;      // CBO or walk sends the line out of its way
+    logic             clean;      // WriteClean, the way is pinned
+    logic             to_m;       // atomic grant on E writes M
+    logic             pin_hit;    // snoop on a pinned line
+    logic [VbW-1:0]   pin;
   } dec_t;
 
   // T0 SIGNALS
@@ -196,6 +215,7 @@ module gl_coh
   logic                                     t1_parks;
   logic                                     fill_retry;
   logic                                     pass2_back;
+  logic                                     wbgo_back;
   dec_t                                     dec;
   logic             [ NumSdb-1:0]           t1_sdb_claim;
 
@@ -220,6 +240,13 @@ module gl_coh
   logic             [  LineW-1:0]           vb_alloc_line;
   logic                                     vb_unused;
   logic                                     vb_snoop;
+  logic                                     vb_alloc_clean;
+  logic             [   WayW-1:0]           vb_alloc_way;
+  logic                                     pin_stale;
+  logic             [    VbW-1:0]           pin_stale_index;
+  logic                                     wbgo_done;
+  logic                                     bq_vict;
+  logic                                     bq_rdvb;
   logic             [    VbW-1:0]           vb_snoop_index;
   logic             [ SnpIdW-1:0]           t2_snp_id;
   logic                                     t2_snp_data;
@@ -241,6 +268,10 @@ module gl_coh
   logic             [  NumVb-1:0]           vb_free;
   logic             [  NumVb-1:0]           vb_live;
   logic             [  NumVb-1:0]           vb_release;
+  logic             [  NumVb-1:0]           vb_pinned;
+  logic             [  NumVb-1:0][WayW-1:0] vb_way;
+  logic             [  NumVb-1:0]           wbgo_req;
+  logic             [  NumVb-1:0]           wbgo_take;
   logic             [ NumSdb-1:0]           sdb_free;
   logic             [ NumSdb-1:0]           sdb_claim;
   logic                                     fill_landed;
@@ -288,6 +319,9 @@ module gl_coh
     .st_op_valid_i    (st_op_valid_i),
     .st_op_i          (st_op_i),
     .st_op_stop_o     (st_op_stop_o),
+    .amo_op_valid_i   (amo_op_valid_i),
+    .amo_op_i         (amo_op_i),
+    .amo_op_stop_o    (amo_op_stop_o),
     .fb_line_i        (fb_line_i),
     .pass2_req_i      (pass2_req),
     .retry_req_i      (retry_req),
@@ -297,6 +331,9 @@ module gl_coh
     .owed_row_i       (owed_row),
     .owed_fb_i        (owed_fb),
     .owed_id_i        (owed_id),
+    .wbgo_req_i       (wbgo_req),
+    .vb_line_i        (vb_line_o),
+    .vb_way_i         (vb_way),
     .vb_free_i        (vb_free),
     .sdb_free_i       (sdb_free),
     .owed_room_i      (owed_room),
@@ -324,6 +361,7 @@ module gl_coh
     .pass1_o          (t0_pass1),
     .pass2_o          (t0_pass2),
     .vb_resv_o        (vb_resv),
+    .wbgo_take_o      (wbgo_take),
     .sdb_first_o      (sdb_first),
     .sdb_owed_claim_o (sdb_owed_claim),
     .owed_busy_o      (owed_busy)
@@ -355,6 +393,8 @@ module gl_coh
     .vb_live_i     (vb_live),
     .vb_valid_i    (vb_valid_o),
     .vb_line_i     (vb_line_o),
+    .vb_pinned_i   (vb_pinned),
+    .vb_way_i      (vb_way),
     .mshr_valid_i  (mshr_valid_i),
     .mshr_line_i   (mshr_line_i),
     .mshr_upgrade_i(mshr_upgrade_i),
@@ -372,6 +412,7 @@ module gl_coh
     .parks_o       (t1_parks),
     .fill_retry_o  (fill_retry),
     .pass2_back_o  (pass2_back),
+    .wbgo_back_o   (wbgo_back),
     .dec_o         (dec),
     .sdb_claim_o   (t1_sdb_claim)
   );
@@ -431,6 +472,10 @@ module gl_coh
     .st_res_o           (st_res_o),
     .perm_valid_o       (perm_valid_o),
     .perm_req_o         (perm_req_o),
+    .amo_res_valid_o    (amo_res_valid_o),
+    .amo_res_o          (amo_res_o),
+    .touch_valid_o      (touch_valid_o),
+    .touch_line_o       (touch_line_o),
     .rsp_push_o         (rsp_push),
     .rsp_flit_o         (rsp_flit),
     .req_valid_o        (req_valid_o),
@@ -441,12 +486,19 @@ module gl_coh
     .vb_o               (t2_vb),
     .vb_alloc_o         (vb_alloc),
     .vb_alloc_line_o    (vb_alloc_line),
+    .vb_alloc_clean_o   (vb_alloc_clean),
+    .vb_alloc_way_o     (vb_alloc_way),
+    .pin_stale_o        (pin_stale),
+    .pin_stale_index_o  (pin_stale_index),
+    .wbgo_done_o        (wbgo_done),
     .vb_unused_o        (vb_unused),
     .vb_snoop_o         (vb_snoop),
     .vb_snoop_index_o   (vb_snoop_index),
     .snp_id_o           (t2_snp_id),
     .snp_data_o         (t2_snp_data),
     .bq_push_o          (bq_push),
+    .bq_vict_o          (bq_vict),
+    .bq_rdvb_o          (bq_rdvb),
     .bq_snoop_o         (bq_snoop),
     .bq_row_o           (bq_row),
     .bq_fb_o            (bq_fb),
@@ -482,6 +534,14 @@ module gl_coh
     .vb_alloc_i         (vb_alloc),
     .vb_alloc_index_i   (t2_vb),
     .vb_alloc_line_i    (vb_alloc_line),
+    .vb_alloc_clean_i   (vb_alloc_clean),
+    .vb_alloc_way_i     (vb_alloc_way),
+    .pin_stale_i        (pin_stale),
+    .pin_stale_index_i  (pin_stale_index),
+    .wbgo_take_i        (wbgo_take),
+    .wbgo_back_i        (wbgo_back),
+    .wbgo_done_i        (wbgo_done),
+    .wbgo_index_i       (wbgo_back ? t1_op.vb : t2_vb),
     .vb_snoop_i         (vb_snoop),
     .vb_snoop_index_i   (vb_snoop_index),
     .vb_snoop_id_i      (t2_snp_id),
@@ -491,6 +551,9 @@ module gl_coh
     .vb_live_o          (vb_live),
     .vb_line_o          (vb_line_o),
     .vb_busy_o          (vb_busy_o),
+    .vb_pinned_o        (vb_pinned),
+    .vb_way_o           (vb_way),
+    .wbgo_req_o         (wbgo_req),
     .sdb_claim_i        (sdb_claim),
     .sdb_read_i         (sdb_read),
     .sdb_copy_i         (sdb_copy),
@@ -499,7 +562,8 @@ module gl_coh
     .sdb_copy_data_i    (fb_data_i[sdb_copy_fb]),
     .sdb_free_o         (sdb_free),
     .bq_push_i          (bq_push),
-    .bq_vict_i          (vb_alloc),
+    .bq_vict_i          (bq_vict),
+    .bq_rdvb_i          (bq_rdvb),
     .bq_snoop_i         (bq_snoop),
     .bq_row_i           (bq_row),
     .bq_fb_i            (bq_fb),
@@ -608,6 +672,30 @@ module gl_coh
     .evn_stop_i    (evn_stop_i)
   );
 
+  // ------------------------------------------------------------------------
+  // RESULTS
+  gl_coh_result #(
+    .Cfg(Cfg)
+  ) u_result (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .st_op_valid_i  (st_op_valid_i),
+    .st_op_i        (st_op_i),
+    .st_op_stop_i   (st_op_stop_o),
+    .st_res_valid_i (st_res_valid_o),
+    .st_res_i       (st_res_o),
+    .snp_wait_i     (snp_wait_o),
+    .amo_op_valid_i (amo_op_valid_i),
+    .amo_op_i       (amo_op_i),
+    .amo_op_stop_i  (amo_op_stop_o),
+    .vb_alloc_i     (vb_alloc),
+    .amo_res_valid_i(amo_res_valid_o),
+    .amo_res_kind_i (amo_res_o.kind),
+    .res_vb_i       (t2_vb),
+    .vb_free_i      (vb_free),
+    .amo_wb_done_o  (amo_wb_done_o)
+  );
+
   // A WbGo or WbStale out of turn, or a Comp for a line no longer in S or O.
   assign err_proto_o = buf_err | upg_lost;
 
@@ -631,52 +719,31 @@ module gl_coh
   a_no_proto_err :
   assert property (disable iff (!rst_ni) !err_proto_o);
 
-  // STORE RESULTS
-  // An admitted store op is answered two cycles later, or four after a
-  // bounce. Its entry sends no second op before that.
-  localparam int unsigned StAgeW = 3;
-
-  logic                            st_take;
-  logic [MaxStBuf-1:0]             st_open_q;
-  logic [MaxStBuf-1:0][StAgeW-1:0] st_age_q;
-  logic [MaxStBuf-1:0]             st_late;
-
-  assign st_take = st_op_valid_i & ~st_op_stop_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      st_open_q <= '0;
-      st_age_q  <= '0;
-    end else begin
-      for (int unsigned e = 0; e < MaxStBuf; e++) begin
-        if (st_res_valid_o && st_res_o.entry == StBufW'(e)) st_open_q[e] <= 1'b0;
-        if (st_take && st_op_i.entry == StBufW'(e)) begin
-          st_open_q[e] <= 1'b1;
-          st_age_q[e]  <= '0;
-        end else if (st_open_q[e] && st_age_q[e] != '1) begin
-          st_age_q[e] <= st_age_q[e] + StAgeW'(1);
-        end
-      end
-    end
-  end
+  // A pinned way is never an install's victim, and only a snoop, which
+  // makes the entry stale, writes it I.
+  logic install_pinned;
+  logic pinned_to_i;
 
   always_comb begin
-    for (int unsigned e = 0; e < MaxStBuf; e++) begin
-      st_late[e] = st_open_q[e] && st_age_q[e] > StAgeW'(3);
+    install_pinned = 1'b0;
+    pinned_to_i    = 1'b0;
+    for (int unsigned v = 0; v < NumVb; v++) begin
+      install_pinned |= row_wr_o && vb_pinned[v] && vb_line_o[v][SetW-1:0] == row_wr_set_o
+                        && vb_way[v] == state_wr_way_o;
+      pinned_to_i |= state_wr_o && state_wr_state_o == MoesiI && vb_pinned[v]
+                     && vb_line_o[v][SetW-1:0] == state_wr_set_o && vb_way[v] == state_wr_way_o;
     end
   end
 
-  a_store_op_once :
-  assert property (disable iff (!rst_ni) st_take |-> !st_open_q[st_op_i.entry]);
+  // one atomic op in T1 and T2 at most, so each result matches its op
+  a_amo_one_in_pipe :
+  assert property (disable iff (!rst_ni) !(t1_valid && t1_op.kind == OpAmo && amo_res_valid_o));
 
-  a_store_result_open :
-  assert property (disable iff (!rst_ni) st_res_valid_o |-> st_open_q[st_res_o.entry]);
+  a_pinned_not_victim :
+  assert property (disable iff (!rst_ni) !install_pinned);
 
-  a_store_result_bound :
-  assert property (disable iff (!rst_ni) st_late == '0);
-
-  a_store_no_snoop_wait :
-  assert property (disable iff (!rst_ni) st_take |-> !snp_wait_o);
+  a_pinned_to_i_by_snoop :
+  assert property (disable iff (!rst_ni) pinned_to_i |-> pin_stale);
 `endif
 
 endmodule

@@ -31,6 +31,9 @@ module gl_coh_admit
   input  logic                                 st_op_valid_i,
   input  gl_st_op_t                            st_op_i,
   output logic                                 st_op_stop_o,
+  input  logic                                 amo_op_valid_i,
+  input  gl_amo_op_t                           amo_op_i,
+  output logic                                 amo_op_stop_o,
   input  logic         [ NumFb-1:0][LineW-1:0] fb_line_i,
   input  logic         [ NumFb-1:0]            pass2_req_i,
   input  logic         [ NumFb-1:0]            retry_req_i,
@@ -40,6 +43,9 @@ module gl_coh_admit
   input  logic         [  RowW-1:0]            owed_row_i,
   input  logic         [   FbW-1:0]            owed_fb_i,
   input  logic         [SnpIdW-1:0]            owed_id_i,
+  input  logic         [ NumVb-1:0]            wbgo_req_i,
+  input  logic         [ NumVb-1:0][LineW-1:0] vb_line_i,
+  input  logic         [ NumVb-1:0][ WayW-1:0] vb_way_i,
 
   // ROOM DOWNSTREAM
   input logic [       NumVb-1:0] vb_free_i,
@@ -75,6 +81,7 @@ module gl_coh_admit
   output logic               pass1_o,
   output logic               pass2_o,
   output logic [  NumVb-1:0] vb_resv_o,
+  output logic [  NumVb-1:0] wbgo_take_o,
   output logic [ NumSdb-1:0] sdb_first_o,
   output logic [ NumSdb-1:0] sdb_owed_claim_o,
   output logic [NumOwed-1:0] owed_busy_o
@@ -93,8 +100,10 @@ module gl_coh_admit
   localparam int unsigned SrcInst = 4;
   localparam int unsigned SrcRetry = 5;
   localparam int unsigned SrcOwed = 6;
-  localparam int unsigned SrcStore = 7;
-  localparam int unsigned NumSrc = 8;
+  localparam int unsigned SrcWbGo = 7;
+  localparam int unsigned SrcStore = 8;
+  localparam int unsigned SrcAmo = 9;
+  localparam int unsigned NumSrc = 10;
 
   // Each same-set operation costs three cycles (admission, return, second
   // admission), so a turn after every snoop would halve the snoop rate a set
@@ -103,9 +112,10 @@ module gl_coh_admit
   localparam int unsigned InstPassLimit = 8;
   localparam int unsigned PassCntW = $clog2(InstPassLimit + 1);
 
-  // The owed read-out and the store op rank lowest, so snoops to one set
-  // every two cycles kept them out of T0 for good. Once eight snoops or
-  // installs have gone ahead of a waiting one, one of the two goes next.
+  // The owed read-out, the WbGo pass, the store op and the atomic op rank
+  // lowest, so snoops to one set every two cycles kept them out of T0 for
+  // good. Once eight snoops or installs have gone ahead of a waiting one, one
+  // of them goes next.
   localparam int unsigned LowPassLimit = 8;
   localparam int unsigned LowCntW = $clog2(LowPassLimit + 1);
 
@@ -124,6 +134,7 @@ module gl_coh_admit
   logic [NumLocks-1:0] wake_gnt;
   logic [   NumFb-1:0] pass2_gnt;
   logic [   NumFb-1:0] retry_gnt;
+  logic [   NumVb-1:0] wbgo_gnt;
   logic [   NumVb-1:0] vb_first;
   logic                rsp_room;
   logic                req_room;
@@ -132,6 +143,10 @@ module gl_coh_admit
   logic                inst_ok;
   logic                owed_ok;
   logic                store_ok;
+  logic                amo_resv;  // CBO or walk step, reserves like a first pass
+  logic                amo_ok;
+  logic                amo_want;
+  logic                wbgo_want;
   logic [SrcStore-1:0] early_req;  // every source above the store buffer
   logic [  NumSrc-1:0] src_req;
   logic [  NumSrc-1:0] src_gnt;
@@ -192,6 +207,13 @@ module gl_coh_admit
 
   gl_prio_arb #(
     .N(NumVb)
+  ) u_wbgo_arb (
+    .req_i(wbgo_req_i),
+    .gnt_o(wbgo_gnt)
+  );
+
+  gl_prio_arb #(
+    .N(NumVb)
   ) u_vb_arb (
     .req_i(vb_free_i),
     .gnt_o(vb_first)
@@ -218,7 +240,11 @@ module gl_coh_admit
   assign inst_turn = 32'(inst_passed_q) == InstPassLimit;
   assign st_want = st_op_valid_i & ~snp_wait_o;
   assign owed_want = owed_req_i & (|sdb_free_i);
-  assign low_turn = 32'(low_passed_q) == LowPassLimit & (st_want | owed_want);
+  assign wbgo_want = |wbgo_req_i;
+  assign amo_resv = amo_op_i.kind != AmoOpUnique;
+  assign amo_want = amo_op_valid_i & (~snp_wait_o | amo_op_i.sc) & (~amo_resv | fill_room);
+  assign low_turn = 32'(low_passed_q) == LowPassLimit
+                    & (st_want | owed_want | wbgo_want | amo_want);
   assign snoop_ok = t0_open & ~replay_valid_q & ~(|wake_req) & rsp_room & owed_room_i
                     & ~(inst_turn & inst_want) & ~low_turn;
   assign inst_ok = t0_open & ~replay_valid_q & ~(|wake_req) & ~(snp_valid_i & snoop_ok)
@@ -236,6 +262,7 @@ module gl_coh_admit
     early_req[SrcInst]   = inst_valid_i & inst_ok;
     early_req[SrcRetry]  = |retry_req_i & fill_room;
     early_req[SrcOwed]   = owed_ok;
+    early_req[SrcWbGo]   = wbgo_want;
     if (!t0_open) early_req = '0;
     if (low_turn) early_req[SrcRetry:SrcSnoop] = '0;
     if (t2_row_write_i && !bounce_i) early_req[SrcPass2] = |pass2_req_i;
@@ -245,7 +272,13 @@ module gl_coh_admit
   // lock can open ahead of a woken snoop.
   assign store_ok = t0_open & ~snp_wait_o & ~(|early_req);
   assign st_op_stop_o = ~store_ok;
-  assign src_req = {st_op_valid_i & store_ok, early_req};
+
+  // The atomic op goes after the store op. While a snoop waits only an SC of
+  // a set reservation may go, because it locks its held line at once.
+  assign amo_ok = t0_open & ~(|early_req) & ~(st_op_valid_i & store_ok) & (~snp_wait_o | amo_op_i.sc)
+                  & (~amo_resv | fill_room);
+  assign amo_op_stop_o = ~amo_ok;
+  assign src_req = {amo_op_valid_i & amo_ok, st_op_valid_i & store_ok, early_req};
 
   gl_prio_arb #(
     .N(NumSrc)
@@ -291,9 +324,10 @@ module gl_coh_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_passed_q <= '0;
-    end else if (!(st_op_valid_i || owed_req_i) || src_gnt[SrcOwed] || src_gnt[SrcStore]) begin
+    end else if (!(st_op_valid_i || owed_req_i || wbgo_want || amo_op_valid_i)
+                 || |src_gnt[SrcAmo:SrcOwed]) begin
       low_passed_q <= '0;
-    end else if ((st_want || owed_want) && high_gnt) begin
+    end else if ((st_want || owed_want || wbgo_want || amo_want) && high_gnt) begin
       low_passed_q <= low_passed_q + LowCntW'(1);
     end
   end
@@ -333,13 +367,29 @@ module gl_coh_admit
       t0_op.index  = MshrW'(owed_fb_i);
       t0_op.snp_id = owed_id_i;
       t0_op.owed   = owed_index_i;
+    end else if (src_gnt[SrcWbGo]) begin
+      t0_op.kind = OpWbGo;
+      for (int unsigned v = 0; v < NumVb; v++) begin
+        if (wbgo_gnt[v]) begin
+          t0_op.line = vb_line_i[v];
+          t0_op.way  = vb_way_i[v];
+          t0_op.vb   = VbW'(v);
+        end
+      end
     end else if (src_gnt[SrcStore]) begin
       t0_op.kind  = OpStore;
       t0_op.line  = st_op_i.line;
       t0_op.entry = st_op_i.entry;
+    end else if (src_gnt[SrcAmo]) begin
+      t0_op.kind  = OpAmo;
+      t0_op.line  = amo_op_i.line;
+      t0_op.way   = amo_op_i.way;
+      t0_op.amo   = amo_op_i.kind;
+      t0_op.write = amo_op_i.write;
+      t0_op.sc    = amo_op_i.sc;
     end
     // an install takes a victim buffer line whether or not its victim is dirty
-    if (src_gnt[SrcInst] || src_gnt[SrcRetry]) begin
+    if (src_gnt[SrcInst] || src_gnt[SrcRetry] || (src_gnt[SrcAmo] && amo_resv)) begin
       for (int unsigned v = 0; v < NumVb; v++) begin
         if (vb_first[v]) t0_op.vb = VbW'(v);
       end
@@ -352,7 +402,9 @@ module gl_coh_admit
   end
 
   assign op_o = t0_op;
-  assign vb_resv_o = (src_gnt[SrcInst] | src_gnt[SrcRetry]) ? vb_first : '0;
+  assign vb_resv_o = (src_gnt[SrcInst] | src_gnt[SrcRetry] | src_gnt[SrcAmo] & amo_resv) ? vb_first
+                                                                                         : '0;
+  assign wbgo_take_o = src_gnt[SrcWbGo] ? wbgo_gnt : '0;
   assign sdb_owed_claim_o = src_gnt[SrcOwed] ? sdb_first_o : '0;
 
   // shadow tag read in T0
@@ -428,6 +480,16 @@ module gl_coh_admit
   a_store_taken :
   assert property (disable iff (!rst_ni) st_op_valid_i & ~st_op_stop_o |-> src_gnt[SrcStore]);
 
+  a_amo_taken :
+  assert property (disable iff (!rst_ni) amo_op_valid_i & ~amo_op_stop_o |-> src_gnt[SrcAmo]);
+
+  // only an SC passes a waiting snoop
+  a_amo_snoop_wait :
+  assert property (disable iff (!rst_ni) src_gnt[SrcAmo] & snp_wait_o |-> amo_op_i.sc);
+
+  a_amo_resv_room :
+  assert property (disable iff (!rst_ni) src_gnt[SrcAmo] & amo_resv |-> |vb_first);
+
   a_rsp_bound :
   assert property (disable iff (!rst_ni) 32'(rsp_count_i) + 32'(rsp_resv_q) <= RspDepth);
 
@@ -453,10 +515,11 @@ module gl_coh_admit
   a_low_turn :
   assert property (disable iff (!rst_ni) low_turn & t0_open |-> !high_gnt);
 
-  // a store op with no owed read-out ready goes in its turn
+  // a store op with no owed read-out or WbGo pass ready goes in its turn
   a_low_turn_store :
   assert property (disable iff (!rst_ni)
-                   low_turn & st_want & ~owed_ok & t0_open & ~replay_valid_q & ~(|wake_req)
+                   low_turn & st_want & ~owed_ok & ~wbgo_want & t0_open & ~replay_valid_q
+                   & ~(|wake_req)
                    |-> src_gnt[SrcStore]);
 
   a_low_passed_bound :

@@ -14,20 +14,31 @@ module gl_coh_buf
   input logic rst_ni,
 
   // VICTIM BUFFER FROM THE PIPE
-  input  logic [ NumVb-1:0]            vb_resv_i,         // T0 reservation
-  input  logic [ NumVb-1:0]            vb_release_i,      // reservation not used
-  input  logic                         vb_alloc_i,        // T2 dirty victim
+  input  logic [ NumVb-1:0]            vb_resv_i,          // T0 reservation
+  input  logic [ NumVb-1:0]            vb_release_i,       // reservation not used
+  input  logic                         vb_alloc_i,         // T2 dirty victim
   input  logic [   VbW-1:0]            vb_alloc_index_i,
   input  logic [ LineW-1:0]            vb_alloc_line_i,
-  input  logic                         vb_snoop_i,        // T2 snoop hit
+  input  logic                         vb_alloc_clean_i,   // WriteClean: no data until WbGo
+  input  logic [  WayW-1:0]            vb_alloc_way_i,
+  input  logic                         pin_stale_i,        // T2 snoop left a pinned line I
+  input  logic [   VbW-1:0]            pin_stale_index_i,
+  input  logic [ NumVb-1:0]            wbgo_take_i,        // T0 admits the WbGo pass
+  input  logic                         wbgo_back_i,        // T1 sends it back to waiting
+  input  logic                         wbgo_done_i,        // T2 of the pass
+  input  logic [   VbW-1:0]            wbgo_index_i,       // of wbgo_back_i or wbgo_done_i
+  input  logic                         vb_snoop_i,         // T2 snoop hit
   input  logic [   VbW-1:0]            vb_snoop_index_i,
   input  logic [SnpIdW-1:0]            vb_snoop_id_i,
   input  logic                         vb_snoop_data_i,
   output logic [ NumVb-1:0]            vb_free_o,
-  output logic [ NumVb-1:0]            vb_valid_o,        // line held, for the MSHR compare
-  output logic [ NumVb-1:0]            vb_live_o,         // line held and not stale, for snoops
+  output logic [ NumVb-1:0]            vb_valid_o,         // line held, for the MSHR compare
+  output logic [ NumVb-1:0]            vb_live_o,          // line held and not stale, for snoops
   output logic [ NumVb-1:0][LineW-1:0] vb_line_o,
   output logic                         vb_busy_o,
+  output logic [ NumVb-1:0]            vb_pinned_o,
+  output logic [ NumVb-1:0][ WayW-1:0] vb_way_o,
+  output logic [ NumVb-1:0]            wbgo_req_o,         // WbGo pass wanted
 
   // SNOOP DATA BUFFER FROM THE PIPE
   input  logic [  NumSdb-1:0] sdb_claim_i,
@@ -41,6 +52,7 @@ module gl_coh_buf
   // BANK QUEUE FROM THE PIPE
   input  logic             bq_push_i,
   input  logic             bq_vict_i,           // read the victim, then write the fill
+  input  logic             bq_rdvb_i,           // read into the victim buffer line only
   input  logic             bq_snoop_i,          // read into a snoop data buffer line
   input  logic [ RowW-1:0] bq_row_i,
   input  logic [MshrW-1:0] bq_fb_i,
@@ -80,8 +92,11 @@ module gl_coh_buf
     VbFree,
     VbResv,
     VbWait,  // WriteBack sent, waiting for WbGo or WbStale
-    VbGo,    // sending WbData
-    VbStale  // WbStale taken, snoop data still to send
+    VbGo,  // sending WbData
+    VbStale,  // WbStale taken, snoop data still to send
+    VbClean,  // WriteClean sent, way pinned, waiting for WbGo or WbStale
+    VbCleanGo,  // WbGo taken, state pipe pass wanted
+    VbCleanPass  // pass in the pipe
   } vb_phase_e;
 
   typedef enum logic [1:0] {
@@ -93,6 +108,7 @@ module gl_coh_buf
 
   typedef struct packed {
     logic             vict;
+    logic             rdvb;
     logic             snoop;
     logic [RowW-1:0]  row;
     logic [MshrW-1:0] fb;
@@ -103,6 +119,7 @@ module gl_coh_buf
   // VICTIM BUFFER STATE
   vb_phase_e [NumVb-1:0] vb_phase_q;
   logic [NumVb-1:0][LineW-1:0] vb_line_q;
+  logic [NumVb-1:0][WayW-1:0] vb_way_q;
   logic [NumVb-1:0] vb_have_q;
   logic [NumVb-1:0] vb_stale_q;
   logic [NumVb-1:0] vb_owed_q;  // SnpData due from this line
@@ -141,6 +158,7 @@ module gl_coh_buf
     .data_i(
     '{
         vict: bq_vict_i,
+        rdvb: bq_rdvb_i,
         snoop: bq_snoop_i,
         row: bq_row_i,
         fb: bq_fb_i,
@@ -156,12 +174,12 @@ module gl_coh_buf
   );
 
   // Line operations are granted whole, one row on all eight banks.
-  assign head_read = bq_head.snoop | (bq_head.vict & ~head_read_done_q);
+  assign head_read = bq_head.snoop | bq_head.rdvb | (bq_head.vict & ~head_read_done_q);
   assign bank_req_o = bq_valid;
   assign bank_write_o = ~head_read;
   assign bank_row_o = bq_head.row;
   assign bank_wdata_o = fb_data_i[bq_head.fb[$clog2(NumFb)-1:0]];
-  assign bq_pop = bq_valid & bank_gnt_i & (~head_read | bq_head.snoop);
+  assign bq_pop = bq_valid & bank_gnt_i & (~head_read | bq_head.snoop | bq_head.rdvb);
 
   assign fill_landed_o = bq_valid & bank_gnt_i & ~head_read;
   assign fill_landed_index_o = bq_head.fb;
@@ -291,6 +309,7 @@ module gl_coh_buf
     if (!rst_ni) begin
       vb_phase_q  <= {NumVb{VbFree}};
       vb_line_q   <= '0;
+      vb_way_q    <= '0;
       vb_have_q   <= '0;
       vb_stale_q  <= '0;
       vb_owed_q   <= '0;
@@ -301,11 +320,21 @@ module gl_coh_buf
         if (vb_release_i[v]) vb_phase_q[v] <= VbFree;
 
         if (vb_alloc_i && vb_alloc_index_i == VbW'(v)) begin
-          vb_phase_q[v] <= VbWait;
+          vb_phase_q[v] <= vb_alloc_clean_i ? VbClean : VbWait;
           vb_line_q[v]  <= vb_alloc_line_i;
+          vb_way_q[v]   <= vb_alloc_way_i;
           vb_have_q[v]  <= 1'b0;
           vb_stale_q[v] <= 1'b0;
           vb_owed_q[v]  <= 1'b0;
+        end
+
+        // WriteClean: the pass reads the way in T2, then WbData leaves
+        if (pin_stale_i && pin_stale_index_i == VbW'(v)) vb_stale_q[v] <= 1'b1;
+        if (wbgo_take_i[v]) vb_phase_q[v] <= VbCleanPass;
+        if (wbgo_back_i && wbgo_index_i == VbW'(v)) vb_phase_q[v] <= VbCleanGo;
+        if (wbgo_done_i && wbgo_index_i == VbW'(v)) begin
+          vb_phase_q[v] <= VbGo;
+          vb_have_q[v]  <= 1'b0;
         end
 
         if (rd_valid_q && rd_to_vb_q && rd_vb_q == VbW'(v)) vb_have_q[v] <= 1'b1;
@@ -317,7 +346,7 @@ module gl_coh_buf
         end
 
         if (wb_take && wb_index == VbW'(v)) begin
-          if (wb_i.op == RspWbGo) vb_phase_q[v] <= VbGo;
+          if (wb_i.op == RspWbGo) vb_phase_q[v] <= vb_phase_q[v] == VbClean ? VbCleanGo : VbGo;
           else if (vb_owed_q[v]) vb_phase_q[v] <= VbStale;
           else vb_phase_q[v] <= VbFree;
         end
@@ -343,13 +372,17 @@ module gl_coh_buf
 
   always_comb begin
     for (int unsigned v = 0; v < NumVb; v++) begin
-      vb_free_o[v]  = vb_phase_q[v] == VbFree;
+      vb_free_o[v] = vb_phase_q[v] == VbFree;
       vb_valid_o[v] = vb_phase_q[v] != VbFree && vb_phase_q[v] != VbResv;
-      vb_live_o[v]  = vb_phase_q[v] == VbWait && !vb_stale_q[v];
+      vb_live_o[v] = vb_phase_q[v] == VbWait && !vb_stale_q[v];
+      vb_pinned_o[v] = vb_phase_q[v] == VbClean && !vb_stale_q[v]
+                       || vb_phase_q[v] == VbCleanGo || vb_phase_q[v] == VbCleanPass;
+      wbgo_req_o[v] = vb_phase_q[v] == VbCleanGo;
     end
   end
 
   assign vb_line_o = vb_line_q;
+  assign vb_way_o  = vb_way_q;
   assign vb_busy_o = |vb_valid_o;
 
   // SNOOP DATA BUFFER
@@ -390,7 +423,7 @@ module gl_coh_buf
   end
 
   // A WbGo or WbStale for a line that is not waiting for one is dropped.
-  assign err_proto_o = wb_take & (vb_phase_q[wb_index] != VbWait
+  assign err_proto_o = wb_take & (vb_phase_q[wb_index] != VbWait & vb_phase_q[wb_index] != VbClean
                                   | (wb_i.op == RspWbGo & vb_stale_q[wb_index])
                                   | wb_i.op == RspComp);
 
@@ -434,6 +467,25 @@ module gl_coh_buf
 
   a_wb_expected :
   assert property (disable iff (!rst_ni) !err_proto_o);
+
+  // a WriteClean entry holds no data until its pass, and sends no SnpData
+  a_clean_no_snoop_data :
+  assert property (disable iff (!rst_ni)
+                   vb_phase_q[pin_stale_index_i] == VbClean |-> !vb_owed_q[pin_stale_index_i]);
+
+  // a snoop leaves a pinned line I only before WbGo
+  a_pin_stale_before_go :
+  assert property (disable iff (!rst_ni) pin_stale_i |-> vb_phase_q[pin_stale_index_i] == VbClean);
+
+  a_wbgo_take_wanted :
+  assert property (disable iff (!rst_ni) (wbgo_take_i & ~wbgo_req_o) == '0);
+
+  a_wbgo_in_pass :
+  assert property (disable iff (!rst_ni)
+                   wbgo_back_i | wbgo_done_i |-> vb_phase_q[wbgo_index_i] == VbCleanPass);
+
+  a_rdvb_alone :
+  assert property (disable iff (!rst_ni) bq_push_i & bq_rdvb_i |-> !bq_vict_i && !bq_snoop_i);
 `endif
 
 endmodule

@@ -38,6 +38,8 @@ module gl_coh_decide
   input logic      [   NumVb-1:0]            vb_live_i,
   input logic      [   NumVb-1:0]            vb_valid_i,
   input logic      [   NumVb-1:0][LineW-1:0] vb_line_i,
+  input logic      [   NumVb-1:0]            vb_pinned_i,
+  input logic      [   NumVb-1:0][ WayW-1:0] vb_way_i,
   input logic      [ NumMshr-1:0]            mshr_valid_i,
   input logic      [ NumMshr-1:0][LineW-1:0] mshr_line_i,
   input logic      [ NumMshr-1:0]            mshr_upgrade_i,
@@ -59,6 +61,7 @@ module gl_coh_decide
   output logic              parks_o,       // snoop to a wait slot
   output logic              fill_retry_o,  // first pass found no victim
   output logic              pass2_back_o,  // second pass found owed data
+  output logic              wbgo_back_o,   // WbGo pass met a lock or owed data
   output dec_t              dec_o,
   output logic [NumSdb-1:0] sdb_claim_o
 );
@@ -66,6 +69,7 @@ module gl_coh_decide
   localparam int unsigned FbW = (NumFb > 1) ? $clog2(NumFb) : 1;
   localparam int unsigned VbW = (NumVb > 1) ? $clog2(NumVb) : 1;
   localparam int unsigned SdbW = (NumSdb > 1) ? $clog2(NumSdb) : 1;
+  localparam int unsigned WayIdxW = $clog2(NumWays);
 
   // SNOOP TABLE
   function automatic gl_moesi_e snoop_next(gl_moesi_e state, gl_snp_op_e op);
@@ -99,33 +103,49 @@ module gl_coh_decide
   assign bounce_o = t1_valid_q & t2_valid_i & t1_q.line[SetW-1:0] == t2_set_i;
 
   // COMPARES
-  logic      [NumWays-1:0] hit_vec;
+  logic             [NumWays-1:0] hit_vec;
   // The allowed victims are read by the assertions only.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [NumWays-1:0] victim_allowed;
+  logic             [NumWays-1:0] victim_allowed;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    hit;
-  logic      [   WayW-1:0] hit_way;
-  gl_moesi_e               hit_state;
-  logic                    fb_hit;
-  logic      [    FbW-1:0] fb_index;
-  gl_moesi_e               fb_state;
-  logic                    vb_hit;
-  logic      [    VbW-1:0] vb_index;
-  logic                    upg_hit;
-  logic      [  MshrW-1:0] upg_index;
-  logic                    t1_locked;
-  logic                    owe_hit;
-  logic                    hit_owing;
-  logic                    fb_held;
-  logic                    vb_held;
-  logic                    victim_found;
-  logic      [   WayW-1:0] victim_way;
-  logic      [    FbW-1:0] t1_fb;
-  logic                    t1_wait;
-  logic                    t1_retry;
-  logic      [ NumSdb-1:0] t1_sdb_claim;
-  dec_t                    dec;
+  logic                           hit;
+  logic             [   WayW-1:0] hit_way;
+  gl_moesi_e                      hit_state;
+  logic                           fb_hit;
+  logic             [    FbW-1:0] fb_index;
+  gl_moesi_e                      fb_state;
+  logic                           vb_hit;
+  logic             [    VbW-1:0] vb_index;
+  logic                           upg_hit;
+  logic             [  MshrW-1:0] upg_index;
+  logic                           t1_locked;
+  logic                           locked_st;
+  logic                           mshr_hit;
+  logic                           pin_hit;
+  logic             [    VbW-1:0] pin_index;
+  logic             [NumWays-1:0] way_pinned;
+  logic             [NumWays-1:0] way_locked_st;
+  logic                           maint_retry;
+  gl_amo_res_kind_e               maint_res;
+  logic                           maint_perm;
+  logic                           maint_upgrade;
+  logic                           maint_leave;
+  logic                           maint_clean;
+  logic                           maint_to_m;
+  logic             [   WayW-1:0] maint_way;
+  gl_moesi_e                      maint_old;
+  gl_moesi_e                      maint_new;
+  logic                           owe_hit;
+  logic                           hit_owing;
+  logic                           fb_held;
+  logic                           vb_held;
+  logic                           victim_found;
+  logic             [   WayW-1:0] victim_way;
+  logic             [    FbW-1:0] t1_fb;
+  logic                           t1_wait;
+  logic                           t1_retry;
+  logic             [ NumSdb-1:0] t1_sdb_claim;
+  dec_t                           dec;
 
   assign t1_fb = t1_q.index[FbW-1:0];
   assign hit_owing = |(hit_vec & owing_row_i);
@@ -154,6 +174,8 @@ module gl_coh_decide
     .lock_valid_i    (lock_valid_i),
     .lock_line_i     (lock_line_i),
     .lock_way_i      (lock_way_i),
+    .vb_pinned_i     (vb_pinned_i),
+    .vb_way_i        (vb_way_i),
     .hit_vec_o       (hit_vec),
     .hit_o           (hit),
     .hit_way_o       (hit_way),
@@ -166,12 +188,51 @@ module gl_coh_decide
     .upg_hit_o       (upg_hit),
     .upg_index_o     (upg_index),
     .locked_o        (t1_locked),
+    .locked_st_o     (locked_st),
+    .mshr_hit_o      (mshr_hit),
+    .pin_hit_o       (pin_hit),
+    .pin_index_o     (pin_index),
+    .way_pinned_o    (way_pinned),
+    .way_locked_st_o (way_locked_st),
     .owe_hit_o       (owe_hit),
     .fb_held_o       (fb_held),
     .vb_held_o       (vb_held),
     .victim_found_o  (victim_found),
     .victim_way_o    (victim_way),
     .victim_allowed_o(victim_allowed)
+  );
+
+  gl_coh_maint u_maint (
+    .amo_i          (t1_q.kind == OpAmo),
+    .kind_i         (t1_q.amo),
+    .write_i        (t1_q.write),
+    .sc_i           (t1_q.sc),
+    .way_i          (t1_q.way),
+    .hit_i          (hit),
+    .hit_way_i      (hit_way),
+    .hit_state_i    (hit_state),
+    .hit_owing_i    (hit_owing),
+    .owe_hit_i      (owe_hit),
+    .fb_held_i      (fb_held),
+    .vb_held_i      (vb_held),
+    .mshr_hit_i     (mshr_hit),
+    .locked_i       (t1_locked),
+    .locked_st_i    (locked_st),
+    .pin_hit_i      (pin_hit),
+    .way_state_i    (state_row_i[t1_q.way]),
+    .way_owing_i    (owing_row_i[t1_q.way[WayIdxW-1:0]]),
+    .way_locked_st_i(way_locked_st[t1_q.way[WayIdxW-1:0]]),
+    .way_pinned_i   (way_pinned[t1_q.way[WayIdxW-1:0]]),
+    .retry_o        (maint_retry),
+    .res_o          (maint_res),
+    .perm_o         (maint_perm),
+    .upgrade_o      (maint_upgrade),
+    .leave_o        (maint_leave),
+    .clean_o        (maint_clean),
+    .to_m_o         (maint_to_m),
+    .way_o          (maint_way),
+    .old_state_o    (maint_old),
+    .new_state_o    (maint_new)
   );
 
   // DECISION
@@ -205,6 +266,8 @@ module gl_coh_decide
         dec.data = snoop_data(dec.old_state, t1_q.snp) |
             (vb_hit & ~hit & ~fb_hit & t1_q.snp != SnpInvalid);
         dec.convert = hit & upg_hit & dec.new_state == MoesiI;
+        dec.pin_hit = hit & pin_hit & ~t1_wait;
+        dec.pin = pin_index;
 
         // data goes to a free snoop data buffer line, or stays where it is
         if (dec.data && !dec.vb_hit && !t1_wait) begin
@@ -258,13 +321,26 @@ module gl_coh_decide
             dec.st_res    = StGrant;
             dec.old_state = hit_state;
             dec.new_state = MoesiM;
-          end else begin
+          end else if (!pin_hit) begin
             dec.perm    = 1'b1;
             dec.upgrade = 1'b1;
           end
         end else if (!t1_locked && !owe_hit && !fb_held && !vb_held) begin
           dec.perm = 1'b1;
         end
+      end
+
+      OpAmo, OpWbGo: begin
+        t1_retry      = maint_retry;
+        dec.amo_res   = maint_res;
+        dec.perm      = maint_perm;
+        dec.upgrade   = maint_upgrade;
+        dec.leave     = maint_leave;
+        dec.clean     = maint_clean;
+        dec.to_m      = maint_to_m;
+        dec.way       = maint_way;
+        dec.old_state = maint_old;
+        dec.new_state = maint_new;
       end
 
       default: ;
@@ -278,6 +354,7 @@ module gl_coh_decide
   assign parks_o      = t1_valid_q & ~bounce_o & t1_wait;
   assign fill_retry_o = t1_valid_q & ~bounce_o & t1_retry & t1_q.kind == OpFill;
   assign pass2_back_o = t1_valid_q & ~bounce_o & t1_retry & t1_q.kind == OpFillDone;
+  assign wbgo_back_o  = t1_valid_q & ~bounce_o & t1_retry & t1_q.kind == OpWbGo;
   assign sdb_claim_o  = t1_valid_q & ~bounce_o & t1_q.kind == OpSnoop ? t1_sdb_claim : '0;
 
   // ASSERTIONS
@@ -336,6 +413,40 @@ module gl_coh_decide
   assert property (disable iff (!rst_ni)
                    advance_o & t1_q.kind == OpFill & ~dec.drop
                    |-> ((victim_allowed >> dec.way) & NumWays'(1)) != '0);
+
+  // a first pass never takes a pinned way
+  a_victim_not_pinned :
+  assert property (disable iff (!rst_ni)
+                   advance_o & t1_q.kind == OpFill & ~dec.drop
+                   |-> ((way_pinned >> dec.way) & NumWays'(1)) == '0);
+
+  // the WbGo pass finds its line dirty in the pinned way
+  a_wbgo_pinned :
+  assert property (disable iff (!rst_ni)
+                   advance_o & t1_q.kind == OpWbGo
+                   |-> row_i[t1_q.way] == t1_q.line[LineW-1:SetW]
+                       && (state_row_i[t1_q.way] == MoesiM || state_row_i[t1_q.way] == MoesiO)
+                       && ((way_pinned >> t1_q.way) & NumWays'(1)) != '0);
+
+  // an atomic grant has the line in E or M with no store lock and no owed data
+  a_amo_grant_unique :
+  assert property (disable iff (!rst_ni)
+                   advance_o & t1_q.kind == OpAmo & dec.amo_res == AmoResGrant & ~dec.perm
+                   |-> row_i[dec.way] == t1_q.line[LineW-1:SetW]
+                       && (state_row_i[dec.way] == MoesiE || state_row_i[dec.way] == MoesiM)
+                       && !store_way_owing && !locked_st);
+
+  // a line leaves by CBO or walk only when no store lock or owed data holds it
+  a_leave_free :
+  assert property (disable iff (!rst_ni)
+                   advance_o & t1_q.kind == OpAmo & dec.leave
+                   |-> !owing_row_i[dec.way[WayIdxW-1:0]] && state_row_i[dec.way] != MoesiI
+                       && ((way_locked_st >> dec.way) & NumWays'(1)) == '0
+                       && ((way_pinned >> dec.way) & NumWays'(1)) == '0);
+
+  // an atomic op never waits in a slot
+  a_amo_never_parks :
+  assert property (disable iff (!rst_ni) parks_o |-> t1_q.kind == OpSnoop);
 `endif
 
 endmodule

@@ -34,6 +34,8 @@ module gl_coh_lookup
   input logic      [NumLocks-1:0]            lock_valid_i,
   input logic      [NumLocks-1:0][LineW-1:0] lock_line_i,
   input logic      [NumLocks-1:0][ WayW-1:0] lock_way_i,
+  input logic      [   NumVb-1:0]            vb_pinned_i,     // WriteClean entry pins its way
+  input logic      [   NumVb-1:0][ WayW-1:0] vb_way_i,
 
   // RESULTS
   output logic      [NumWays-1:0] hit_vec_o,
@@ -48,6 +50,12 @@ module gl_coh_lookup
   output logic                    upg_hit_o,
   output logic      [  MshrW-1:0] upg_index_o,
   output logic                    locked_o,
+  output logic                    locked_st_o,      // by a store buffer slot
+  output logic                    mshr_hit_o,       // an MSHR is open for the line
+  output logic                    pin_hit_o,
+  output logic      [    VbW-1:0] pin_index_o,
+  output logic      [NumWays-1:0] way_pinned_o,
+  output logic      [NumWays-1:0] way_locked_st_o,
   output logic                    owe_hit_o,        // a way owes the line's data
   output logic                    fb_held_o,        // in any granted state
   output logic                    vb_held_o,        // stale or not
@@ -99,6 +107,7 @@ module gl_coh_lookup
   logic [NumMshr-1:0] upg_in_set;
   logic [NumWays-1:0] filling;
   logic [NumWays-1:0] way_locked;
+  logic [  NumVb-1:0] pin_match;
   logic [NumWays-1:0] invalid_ways;
   logic [NumWays-1:0] valid_ways;
   logic [NumWays-1:0] invalid_first;
@@ -122,8 +131,17 @@ module gl_coh_lookup
       upg_in_set[m] = mshr_valid_i[m] && mshr_upgrade_i[m] && mshr_line_i[m][SetW-1:0] == set;
     end
     locked_o = 1'b0;
+    locked_st_o = 1'b0;
     for (int unsigned l = 0; l < NumLocks; l++) begin
       locked_o |= lock_valid_i[l] && lock_line_i[l] == line_i;
+      if (l < NumStLocks) locked_st_o |= lock_valid_i[l] && lock_line_i[l] == line_i;
+    end
+    mshr_hit_o = 1'b0;
+    for (int unsigned m = 0; m < NumMshr; m++) begin
+      mshr_hit_o |= mshr_valid_i[m] && mshr_line_i[m] == line_i;
+    end
+    for (int unsigned v = 0; v < NumVb; v++) begin
+      pin_match[v] = vb_pinned_i[v] && vb_line_i[v] == line_i;
     end
   end
 
@@ -142,8 +160,10 @@ module gl_coh_lookup
         fb_state_o = fb_state_i[e];
       end
     end
+    pin_index_o = '0;
     for (int unsigned v = 0; v < NumVb; v++) begin
       if (vb_match[v]) vb_index_o = VbW'(v);
+      if (pin_match[v]) pin_index_o = VbW'(v);
     end
     for (int unsigned m = 0; m < NumMshr; m++) begin
       if (upg_match[m]) upg_index_o = MshrW'(m);
@@ -169,11 +189,13 @@ module gl_coh_lookup
   assign fb_hit_o  = |fb_match;
   assign vb_hit_o  = |vb_match;
   assign upg_hit_o = |upg_match;
+  assign pin_hit_o = |pin_match;
 
   // VICTIM CHOICE
   // A way in S or O is skipped while an MSHR of its set holds an Upgrade. The
   // set compare is cheaper than a tag compare per MSHR and way, and it only
-  // ever skips more ways than needed.
+  // ever skips more ways than needed. A way pinned by a WriteClean is skipped
+  // too.
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
       filling[w] = 1'b0;
@@ -181,13 +203,23 @@ module gl_coh_lookup
         filling[w] |= fb_filling_i[e] && fb_line_i[e][SetW-1:0] == set && fb_way_i[e] == WayW'(w);
       end
       way_locked[w] = 1'b0;
+      way_locked_st_o[w] = 1'b0;
       for (int unsigned l = 0; l < NumLocks; l++) begin
         way_locked[w] |= lock_valid_i[l] && lock_line_i[l][SetW-1:0] == set
                          && lock_way_i[l] == WayW'(w);
+        if (l < NumStLocks) begin
+          way_locked_st_o[w] |= lock_valid_i[l] && lock_line_i[l][SetW-1:0] == set
+                                && lock_way_i[l] == WayW'(w);
+        end
+      end
+      way_pinned_o[w] = 1'b0;
+      for (int unsigned v = 0; v < NumVb; v++) begin
+        way_pinned_o[w] |= vb_pinned_i[v] && vb_line_i[v][SetW-1:0] == set
+                           && vb_way_i[v] == WayW'(w);
       end
       invalid_ways[w] = state_row_i[w] == MoesiI && !owing_row_i[w] && !filling[w];
       valid_ways[w] = state_row_i[w] != MoesiI && !owing_row_i[w] && !filling[w]
-                      && !way_locked[w]
+                      && !way_locked[w] && !way_pinned_o[w]
                       && !(|upg_in_set && (state_row_i[w] == MoesiS
                                            || state_row_i[w] == MoesiO));
     end

@@ -77,6 +77,12 @@ module gl_coh_write
   output logic         perm_valid_o,
   output gl_miss_req_t perm_req_o,
 
+  // ATOMIC UNIT
+  output logic                    amo_res_valid_o,
+  output gl_amo_res_t             amo_res_o,
+  output logic                    touch_valid_o,
+  output logic        [LineW-1:0] touch_line_o,
+
   // MESSAGES
   output logic                         rsp_push_o,
   output gl_rsp_out_flit_t             rsp_flit_o,
@@ -87,15 +93,22 @@ module gl_coh_write
   output gl_evn_cause_e                notice_cause_o,
 
   // BUFFERS
-  output logic [   VbW-1:0] vb_o,              // reserved victim buffer line
+  output logic [   VbW-1:0] vb_o,               // reserved victim buffer line
   output logic              vb_alloc_o,
   output logic [ LineW-1:0] vb_alloc_line_o,
-  output logic              vb_unused_o,       // no dirty victim, line given back
+  output logic              vb_alloc_clean_o,   // WriteClean entry, pins its way
+  output logic [  WayW-1:0] vb_alloc_way_o,
+  output logic              pin_stale_o,        // snoop took a pinned line
+  output logic [   VbW-1:0] pin_stale_index_o,
+  output logic              wbgo_done_o,        // WbGo pass in T2, entry vb_o
+  output logic              vb_unused_o,        // no dirty victim, line given back
   output logic              vb_snoop_o,
   output logic [   VbW-1:0] vb_snoop_index_o,
   output logic [SnpIdW-1:0] snp_id_o,
   output logic              snp_data_o,
   output logic              bq_push_o,
+  output logic              bq_vict_o,
+  output logic              bq_rdvb_o,          // read into the victim buffer only
   output logic              bq_snoop_o,
   output logic [  RowW-1:0] bq_row_o,
   output logic [ MshrW-1:0] bq_fb_o,
@@ -103,7 +116,7 @@ module gl_coh_write
   output logic              sdb_copy_o,
   output logic [  SdbW-1:0] sdb_index_o,
   output logic [   FbW-1:0] sdb_copy_fb_o,
-  output logic              owed_set_o,        // snoop in T2
+  output logic              owed_set_o,         // snoop in T2
   output logic              owed_owe_o,
   output logic              owed_in_fb_o,
   output logic [  RowW-1:0] owed_row_o,
@@ -142,6 +155,12 @@ module gl_coh_write
   logic             t2_snoop;
   logic             t2_owed;
   logic             t2_store;
+  logic             t2_amo;
+  logic             t2_wbgo;
+  logic             t2_resv;  // atomic op holding a victim buffer line and a REQ slot
+  logic             t2_leave;
+  logic             leave_dirty;
+  logic             t2_clean;
   logic             victim_valid;
   logic             victim_dirty;
 
@@ -152,6 +171,12 @@ module gl_coh_write
   assign t2_snoop = t2_valid_q & t2_q.kind == OpSnoop;
   assign t2_owed = t2_valid_q & t2_q.kind == OpOwed;
   assign t2_store = t2_valid_q & t2_q.kind == OpStore;
+  assign t2_amo = t2_valid_q & t2_q.kind == OpAmo;
+  assign t2_wbgo = t2_valid_q & t2_q.kind == OpWbGo;
+  assign t2_resv = t2_amo & t2_q.amo != AmoOpUnique;
+  assign t2_leave = t2_amo & t2_dec_q.leave;
+  assign leave_dirty = t2_leave & (t2_dec_q.old_state == MoesiM | t2_dec_q.old_state == MoesiO);
+  assign t2_clean = t2_amo & t2_dec_q.clean;
   assign victim_valid = t2_fill & t2_dec_q.old_state != MoesiI;
   assign victim_dirty = t2_fill & (t2_dec_q.old_state == MoesiM | t2_dec_q.old_state == MoesiO);
 
@@ -181,6 +206,7 @@ module gl_coh_write
   assign state_wr_o = t2_valid_q & (t2_q.kind == OpSnoop ? t2_dec_q.hit
                                   : t2_q.kind == OpOwed ? ~t2_q.in_fb
                                   : t2_q.kind == OpStore ? store_to_m
+                                  : t2_q.kind == OpAmo ? t2_dec_q.leave | t2_dec_q.to_m
                                   : ~t2_dec_q.drop);
   assign state_wr_state_o = t2_q.kind == OpFill ? MoesiI : t2_dec_q.new_state;
   assign state_wr_owing_o = t2_snoop & t2_dec_q.owe;
@@ -197,7 +223,7 @@ module gl_coh_write
   // STORE RESULT
   // The MSHRs answer a permission miss in the same cycle.
   assign st_res_valid_o = t2_store;
-  assign perm_valid_o = t2_store & t2_dec_q.perm;
+  assign perm_valid_o = (t2_store | t2_amo) & t2_dec_q.perm;
 
   always_comb begin
     st_res_o       = '0;
@@ -214,9 +240,23 @@ module gl_coh_write
     perm_req_o.unique_req = 1'b1;
     perm_req_o.upgrade    = t2_dec_q.upgrade;
     perm_req_o.utag       = utag_hash(t2_q.line[SetW+:VpnW]);
-    perm_req_o.tgt.kind   = TgtStore;
-    perm_req_o.tgt.id     = LdIdW'(t2_q.entry);
+    perm_req_o.tgt.kind   = t2_q.kind == OpAmo ? TgtAmo : TgtStore;
+    perm_req_o.tgt.id     = t2_q.kind == OpAmo ? '0 : LdIdW'(t2_q.entry);
   end
+
+  // ATOMIC RESULT
+  assign amo_res_valid_o = t2_amo;
+
+  always_comb begin
+    amo_res_o      = '0;
+    amo_res_o.kind = t2_dec_q.amo_res;
+    amo_res_o.way  = t2_dec_q.way;
+    if (t2_dec_q.perm) amo_res_o.kind = perm_res_i == MissRetry ? AmoResRetry : AmoResWait;
+  end
+
+  // a snoop on the line, or the line leaving a way
+  assign touch_valid_o = t2_snoop | victim_valid | t2_leave;
+  assign touch_line_o = victim_valid | t2_leave ? victim_line : t2_q.line;
 
   // INSTALL PASSES
   assign inst_done_o = t2_valid_q & (t2_q.kind == OpFillDone | t2_q.kind == OpUpgrade
@@ -224,7 +264,7 @@ module gl_coh_write
   assign inst_done_kind_o = t2_q.kind == OpUpgrade ? InstUpgrade : InstFill;
   assign inst_done_index_o = t2_q.index;
   assign fill_written_o = t2_valid_q & t2_q.kind == OpFill;
-  assign resv_done_o = t2_valid_q & (t2_q.kind == OpFill | t2_q.kind == OpUpgrade);
+  assign resv_done_o = t2_valid_q & (t2_q.kind == OpFill | t2_q.kind == OpUpgrade) | t2_resv;
   assign fill_drop_o = t2_dec_q.drop;
   assign fill_done_o = t2_valid_q & t2_q.kind == OpFillDone;
   assign fill_index_o = t2_q.index[FbW-1:0];
@@ -248,36 +288,46 @@ module gl_coh_write
       };
 
   // WRITEBACK OR EVICT
-  assign req_valid_o = victim_valid;
+  // A CBO or walk step sends the line out as a first pass sends its victim.
+  assign req_valid_o = victim_valid | t2_leave | t2_clean;
   always_comb begin
     req_o      = '0;
     req_o.line = victim_line;
-    req_o.op   = victim_dirty ? ReqWriteBack : ReqEvict;
-    req_o.txn  = victim_dirty ? {1'b1, (TxnW - 1)'(t2_q.vb)} : '0;
+    req_o.op   = victim_dirty | leave_dirty ? ReqWriteBack : t2_clean ? ReqWriteClean : ReqEvict;
+    req_o.txn  = victim_dirty | leave_dirty | t2_clean ? {1'b1, (TxnW - 1)'(t2_q.vb)} : '0;
   end
 
   // EVICTION NOTICE
   // for lines that leave a way or the fill buffer
-  assign notice_push_o = victim_valid | (t2_snoop & (t2_dec_q.hit | t2_dec_q.fb_hit)
-                                         & t2_dec_q.old_state != MoesiI
-                                         & t2_dec_q.new_state == MoesiI);
-  assign notice_line_o = victim_valid ? victim_line : t2_q.line;
-  assign notice_cause_o = victim_valid ? EvnReplace : EvnSnoop;
+  assign notice_push_o = victim_valid | t2_leave | (t2_snoop & (t2_dec_q.hit | t2_dec_q.fb_hit)
+                                                    & t2_dec_q.old_state != MoesiI
+                                                    & t2_dec_q.new_state == MoesiI);
+  assign notice_line_o = victim_valid | t2_leave ? victim_line : t2_q.line;
+  assign notice_cause_o = victim_valid ? EvnReplace : t2_leave ? EvnMaint : EvnSnoop;
 
   // VICTIM AND SNOOP DATA BUFFERS
   assign vb_o = t2_q.vb;
-  assign vb_alloc_o = victim_dirty;
+  assign vb_alloc_o = victim_dirty | leave_dirty | t2_clean;
   assign vb_alloc_line_o = victim_line;
+  assign vb_alloc_clean_o = t2_clean;
+  assign vb_alloc_way_o = t2_dec_q.way;
   // An upgrade took a victim buffer line and a REQ slot at T0, like every
   // install from the MSHRs, and gives both back here unused.
-  assign vb_unused_o = t2_valid_q & (t2_q.kind == OpFill & ~victim_dirty | t2_q.kind == OpUpgrade);
+  assign vb_unused_o = t2_valid_q & (t2_q.kind == OpFill & ~victim_dirty | t2_q.kind == OpUpgrade)
+                     | t2_resv & ~leave_dirty & ~t2_clean;
+  assign pin_stale_o = t2_snoop & t2_dec_q.pin_hit & t2_dec_q.new_state == MoesiI;
+  assign pin_stale_index_o = t2_dec_q.pin;
+  assign wbgo_done_o = t2_wbgo;
   assign vb_snoop_o = t2_snoop & t2_dec_q.vb_hit;
   assign vb_snoop_index_o = t2_dec_q.vb;
   assign snp_id_o = t2_q.snp_id;
   assign snp_data_o = t2_dec_q.data;
 
-  assign bq_push_o = t2_fill | (t2_snoop & t2_dec_q.to_sdb & t2_dec_q.hit) | (t2_owed & ~t2_q.in_fb);
-  assign bq_snoop_o = ~t2_fill;
+  assign bq_push_o = t2_fill | (t2_snoop & t2_dec_q.to_sdb & t2_dec_q.hit) | (t2_owed & ~t2_q.in_fb)
+                   | leave_dirty | t2_wbgo;
+  assign bq_vict_o = victim_dirty;
+  assign bq_rdvb_o = leave_dirty | t2_wbgo;
+  assign bq_snoop_o = ~t2_fill & ~bq_rdvb_o;
   assign bq_row_o = t2_owed ? {t2_set, t2_q.way} : t2_row_addr;
   assign bq_fb_o = t2_q.index;
   assign sdb_read_o = (t2_snoop & t2_dec_q.to_sdb & t2_dec_q.hit) | (t2_owed & ~t2_q.in_fb);
@@ -291,5 +341,30 @@ module gl_coh_write
   assign owed_in_fb_o = t2_dec_q.fb_hit;
   assign owed_row_o = t2_row_addr;
   assign owed_fb_o = t2_dec_q.fb;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // a WriteClean or a dirty line leaving has a dirty line to send
+  a_clean_dirty :
+  assert property (disable iff (!rst_ni)
+                   t2_clean |-> t2_dec_q.old_state == MoesiM || t2_dec_q.old_state == MoesiO);
+
+  a_amo_one_message :
+  assert property (disable iff (!rst_ni) !(t2_clean && t2_leave));
+
+  // the WbGo pass writes E from M and S from O
+  a_wbgo_state :
+  assert property (disable iff (!rst_ni)
+                   t2_wbgo
+                   |-> (t2_dec_q.old_state == MoesiM && t2_dec_q.new_state == MoesiE)
+                       || (t2_dec_q.old_state == MoesiO && t2_dec_q.new_state == MoesiS));
+
+  // only an atomic op that reserved a victim buffer line allocates one
+  a_amo_alloc_reserved :
+  assert property (disable iff (!rst_ni) t2_amo & vb_alloc_o |-> t2_resv);
+`endif
 
 endmodule

@@ -5,9 +5,10 @@ OUT     ?= $(ROOT)/build/dv/coh
 CFG     ?= large
 TEST    ?= snoop_table
 SEED    ?= 1
+ARGS    ?=
 RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_coh_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv \
              gl_coh_lookup.sv gl_coh_track.sv gl_coh_notice.sv gl_coh_buf.sv gl_coh_admit.sv \
-             gl_coh_decide.sv gl_coh_write.sv gl_coh.sv)
+             gl_coh_decide.sv gl_coh_write.sv gl_coh_maint.sv gl_coh_result.sv gl_coh.sv)
 TB      := gl_coh_tb.sv
 DEFS    := $(if $(filter small,$(CFG)),+define+GL_CFG_SMALL,)
 BIN     := $(OUT)/$(CFG)/Vgl_coh_tb
@@ -15,7 +16,7 @@ BIN     := $(OUT)/$(CFG)/Vgl_coh_tb
 .PHONY: build run
 build: $(BIN)
 
-$(BIN): $(RTL) $(TB) gl_coh_tests.svh Makefile
+$(BIN): $(RTL) $(TB) gl_coh_tests.svh gl_coh_tb_amo.svh Makefile
 	mkdir -p $(OUT)/$(CFG)
 	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
 	  --x-assign unique --x-initial unique $(DEFS) -I$(CURDIR) \
@@ -24,6 +25,6 @@ $(BIN): $(RTL) $(TB) gl_coh_tests.svh Makefile
 
 # a run passes only with a clean exit and the testbench's own verdict
 run: build
-	$(BIN) +test=$(TEST) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	$(BIN) +test=$(TEST) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(ARGS) \
 	  | tee $(OUT)/$(CFG)/$(TEST)_$(SEED).log; \
 	  status=$${PIPESTATUS[0]}; [ $$status -eq 0 ] && grep -q "TEST PASSED" $(OUT)/$(CFG)/$(TEST)_$(SEED).log

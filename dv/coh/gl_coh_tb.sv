@@ -114,6 +114,14 @@ module gl_coh_tb;
   logic             [    NumLocks-1:0]               dut_lock_valid;
   logic             [    NumLocks-1:0][   LineW-1:0] dut_lock_line;
   logic             [    NumLocks-1:0][    WayW-1:0] dut_lock_way;
+  logic                                              amo_op_valid;
+  gl_amo_op_t                                        amo_op;
+  logic                                              amo_op_stop;
+  logic                                              amo_res_valid;
+  gl_amo_res_t                                       amo_res;
+  logic                                              amo_wb_done;
+  logic                                              touch_valid;
+  logic             [       LineW-1:0]               touch_line;
 
   gl_coh #(
     .Cfg(Cfg)
@@ -204,6 +212,14 @@ module gl_coh_tb;
     .perm_valid_o       (perm_valid),
     .perm_req_o         (perm_req),
     .perm_res_i         (perm_res),
+    .amo_op_valid_i     (amo_op_valid),
+    .amo_op_i           (amo_op),
+    .amo_op_stop_o      (amo_op_stop),
+    .amo_res_valid_o    (amo_res_valid),
+    .amo_res_o          (amo_res),
+    .amo_wb_done_o      (amo_wb_done),
+    .touch_valid_o      (touch_valid),
+    .touch_line_o       (touch_line),
     .fb_utag_i          (fb_utag)
   );
 
@@ -431,6 +447,7 @@ module gl_coh_tb;
     end
     exp_rsp[id] = exp;
     if (exp.data) exp_snp_data[id] = exp.line_data;
+    exp_touch[line] = exp_touch.exists(line) ? exp_touch[line] + 1 : 1;
     snp_queue.push_back(flit);
     snoops_sent++;
   endtask
@@ -541,6 +558,7 @@ module gl_coh_tb;
   typedef struct {
     logic [LineW-1:0] line;
     int unsigned      txn;
+    bit               clean;  // WriteClean
   } wb_item_t;
 
   gl_rsp_in_flit_t wb_queue[$];
@@ -548,6 +566,13 @@ module gl_coh_tb;
   bit home_hold;  // the home holds its WriteBack answers
   logic [LineBits-1:0] dat_first[int unsigned];
   logic [LineBits-1:0] exp_wb_data[int unsigned][$];  // by txn, oldest WbGo first
+  bit clean_open[line_t];  // WriteClean sent, entry not yet free
+  int unsigned wb_go_open[line_t];  // WbGo sent, WbData not yet seen
+  line_t wb_go_line[int unsigned][$];  // by txn, oldest WbGo first
+  line_t wb_queue_line[$];  // line of each answer in wb_queue
+  line_t clean_go_line[int unsigned];  // WriteClean answered with WbGo, by txn
+  int unsigned exp_touch[line_t];  // snoops and lines leaving a way
+  int unsigned touch_seen[line_t];
 
   always @(negedge clk) begin
     rsp_stop <= !rst_n || pct() < rsp_stop_pct;
@@ -561,7 +586,12 @@ module gl_coh_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (wb_valid && !wb_stop) void'(wb_queue.pop_front());
+      if (wb_valid && !wb_stop) begin
+        void'(wb_queue.pop_front());
+        void'(wb_queue_line.pop_front());
+      end
+      if (touch_valid)
+        touch_seen[touch_line] = touch_seen.exists(touch_line) ? touch_seen[touch_line] + 1 : 1;
 
       // SnpResp against the snoop table
       if (rsp_valid && !rsp_stop) begin
@@ -599,6 +629,17 @@ module gl_coh_tb;
             fail($sformatf("Evict of %h in %s", line, ref_state[line].name()));
           ref_loc[line] = LocNone;
           expect_replace_notice(line);
+          exp_touch[line] = exp_touch.exists(line) ? exp_touch[line] + 1 : 1;
+        end else if (req.op == ReqWriteClean) begin
+          automatic wb_item_t item;
+          if (!(ref_state[line] inside {MoesiM, MoesiO}))
+            fail($sformatf("WriteClean of %h in %s", line, ref_state[line].name()));
+          if (clean_open.exists(line)) fail($sformatf("second WriteClean of %h", line));
+          clean_open[line] = 1;
+          item.line = line;
+          item.txn = req.txn;
+          item.clean = 1;
+          wb_waiting.push_back(item);
         end else if (req.op == ReqWriteBack) begin
           automatic wb_item_t item;
           if (!(ref_state[line] inside {MoesiM, MoesiO}))
@@ -607,8 +648,10 @@ module gl_coh_tb;
           ref_stale[line] = 0;
           item.line = line;
           item.txn = req.txn;
+          item.clean = 0;
           wb_waiting.push_back(item);
           expect_replace_notice(line);
+          exp_touch[line] = exp_touch.exists(line) ? exp_touch[line] + 1 : 1;
         end else begin
           fail($sformatf("unexpected REQ %s", req.op.name()));
         end
@@ -642,6 +685,15 @@ module gl_coh_tb;
               void'(exp_wb_data[dat.id].pop_front());
               if (exp_wb_data[dat.id].size() == 0) exp_wb_data.delete(dat.id);
             end
+            if (wb_go_line.exists(dat.id)) begin
+              automatic line_t gone = wb_go_line[dat.id].pop_front();
+              if (wb_go_line[dat.id].size() == 0) wb_go_line.delete(dat.id);
+              if (--wb_go_open[gone] == 0) wb_go_open.delete(gone);
+            end
+            if (clean_go_line.exists(dat.id)) begin
+              clean_open.delete(clean_go_line[dat.id]);
+              clean_go_line.delete(dat.id);
+            end
           end
         end
       end
@@ -653,14 +705,31 @@ module gl_coh_tb;
         automatic gl_rsp_in_flit_t answer;
         automatic wb_item_t item = wb_waiting.pop_front();
         answer.txn = TxnW'(item.txn);
-        if (ref_stale[item.line]) begin
-          answer.op = RspWbStale;
+        if (item.clean) begin
+          // A WriteClean whose line a snoop took is stale. Otherwise the line
+          // turns clean at WbGo and its data leaves.
+          if (line_state(item.line) == MoesiI) begin
+            answer.op = RspWbStale;
+            clean_open.delete(item.line);
+          end else begin
+            answer.op = RspWbGo;
+            exp_wb_data[item.txn].push_back(ref_data[item.line]);
+            clean_go_line[item.txn] = item.line;
+            ref_state[item.line] = ref_state[item.line] == MoesiM ? MoesiE : MoesiS;
+          end
         end else begin
-          answer.op = RspWbGo;
-          exp_wb_data[item.txn].push_back(ref_data[item.line]);
+          if (ref_stale[item.line]) begin
+            answer.op = RspWbStale;
+          end else begin
+            answer.op = RspWbGo;
+            exp_wb_data[item.txn].push_back(ref_data[item.line]);
+            wb_go_line[item.txn].push_back(item.line);
+            wb_go_open[item.line] = wb_go_open.exists(item.line) ? wb_go_open[item.line] + 1 : 1;
+          end
+          ref_loc[item.line] = LocNone;
         end
-        ref_loc[item.line] = LocNone;
         wb_queue.push_back(answer);
+        wb_queue_line.push_back(item.line);
       end
 
       if (verbose) begin
@@ -738,6 +807,13 @@ module gl_coh_tb;
         dut_lock_way[s]   = sb_lock_way[s];
       end
     end
+    for (int s = 0; s < NumAmoLocks; s++) begin
+      if (amo_lock_valid[s]) begin
+        dut_lock_valid[NumStLocks+s] = 1'b1;
+        dut_lock_line[NumStLocks+s]  = amo_lock_line[s];
+        dut_lock_way[NumStLocks+s]   = amo_lock_way[s];
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -793,8 +869,12 @@ module gl_coh_tb;
               line,
               perm_req.upgrade
           );
-        if (perm_req.tgt.kind != TgtStore) fail("permission miss whose target is not a store");
-        else if (!st_open.exists(entry) || st_open[entry] != line) begin
+        // the atomic unit model checks the op behind its own misses
+        if (!(perm_req.tgt.kind inside {TgtStore, TgtAmo})) begin
+          fail("permission miss whose target is neither a store nor the atomic unit");
+        end else if (perm_req.tgt.kind == TgtStore && (!st_open.exists(
+                entry
+            ) || st_open[entry] != line)) begin
           fail($sformatf("permission miss for line %h, entry %0d has no op on it", line, entry));
         end
         if (!perm_req.unique_req)
@@ -819,8 +899,10 @@ module gl_coh_tb;
                )
                ));
         end
-        st_perm[entry] = 1;
-        st_perm_upgrade[entry] = perm_req.upgrade;
+        if (perm_req.tgt.kind == TgtStore) begin
+          st_perm[entry] = 1;
+          st_perm_upgrade[entry] = perm_req.upgrade;
+        end
       end
 
       // result
@@ -912,6 +994,8 @@ module gl_coh_tb;
     end
   end
 
+  `include "gl_coh_tb_amo.svh"
+
   // ------------------------------------------------------------------------
   // CHECKS
   // wait until nothing is in flight
@@ -926,7 +1010,8 @@ module gl_coh_tb;
           || dat_valid || evn_valid || bank_req || inst_done || (|fb_valid)
           || exp_snp_data.size() != 0 || exp_wb_data.size() != 0 || vb_busy
           || st_op_queue.size() != 0 || st_open.size() != 0 || (|sb_lock_valid)
-          || race_open.size() != 0) begin
+          || race_open.size() != 0 || amo_queue.size() != 0 || amo_open || (|amo_lock_valid)
+          || amo_wb_open || clean_open.size() != 0) begin
         quiet = 0;
       end else begin
         quiet++;
@@ -984,6 +1069,25 @@ module gl_coh_tb;
     foreach (early_notice[line]) fail($sformatf("notice for line %h that did not leave", line));
   endtask
 
+  // every snoop and every line leaving a way touched its line once
+  task automatic check_touch();
+    foreach (exp_touch[line]) begin
+      if (!touch_seen.exists(line) || touch_seen[line] != exp_touch[line]) begin
+        fail($sformatf(
+             "line %h: %0d touches, expected %0d",
+             line,
+             touch_seen.exists(
+                 line
+             ) ? touch_seen[line] : 0,
+             exp_touch[line]
+             ));
+      end
+    end
+    foreach (touch_seen[line]) begin
+      if (!exp_touch.exists(line)) fail($sformatf("touch of line %h with no snoop or leave", line));
+    end
+  endtask
+
   // ------------------------------------------------------------------------
   // TESTS
   `include "gl_coh_tests.svh"
@@ -1017,6 +1121,10 @@ module gl_coh_tb;
     fb_utag = '0;
     perm_answer = MissAlloc;
     st_lock_cycles = 3;
+    amo_lock_cycles = 3;
+    lr_hold_cycles = 0;
+    amo_wb_open = 0;
+    amo_last_set = -1;
     // tags and data come out of reset unknown; states are reset
     for (int s = 0; s < NumSets; s++) begin
       plru_mem[s] = '0;
@@ -1035,6 +1143,7 @@ module gl_coh_tb;
     run_test(test_name);
     settle();
     check_array();
+    check_touch();
     if (exp_rsp.size() != 0) fail($sformatf("%0d snoops never answered", exp_rsp.size()));
 
     $display(
@@ -1043,6 +1152,10 @@ module gl_coh_tb;
         upgrades_done);
     $display("%s seed %0d: %0d StGrant, %0d StWait, %0d StRetry, %0d locked writes, %0d micro-tags",
              test_name, seed, st_grants, st_waits, st_retries, st_writes, utag_checks);
+    $display(
+        "%s seed %0d: atomic results %0d Grant, %0d Wait, %0d Retry, %0d Done, %0d Wb, %0d Fail",
+        test_name, seed, amo_count[AmoResGrant], amo_count[AmoResWait], amo_count[AmoResRetry],
+        amo_count[AmoResDone], amo_count[AmoResWb], amo_count[AmoResFail]);
     if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;

@@ -183,6 +183,42 @@ task automatic test_upgrade_not_victim();
   settle();
 endtask
 
+// An upgrade gives back the victim buffer line it reserved at T0. One more
+// upgrade than there are victim buffer lines is run, because a leaked line
+// then stops the last upgrade or the fill that follows.
+task automatic test_upgrade_then_fill();
+  int unsigned      rounds = NumVb + 1;
+  int unsigned      fills_before;
+  logic [LineW-1:0] line;
+
+  for (int round = 0; round < rounds; round++) begin
+    line = make_line(34 + round, 830 + round);
+    fill(line, MoesiS);
+    settle();
+    if (way_of(line) < 0) fail($sformatf("round %0d: line %h not installed", round, line));
+    open_upgrade(round, line);
+    step(5);
+    comp(round);
+    settle();
+    if (upgrades_done != round + 1) begin
+      fail($sformatf("round %0d: %0d upgrades done", round, upgrades_done));
+    end
+    if (way_of(line) < 0 || st_mem[line[SetW-1:0]][way_of(line)] != MoesiM) begin
+      fail($sformatf("round %0d: line %h not in M", round, line));
+    end
+  end
+
+  // install after the upgrades
+  fills_before = fills_done;
+  line = make_line(34 + rounds, 830 + rounds);
+  fill(line, MoesiE);
+  settle();
+  if (fills_done != fills_before + 1) fail("fill after the upgrades not done");
+  if (way_of(line) < 0) fail($sformatf("line %h not installed after the upgrades", line));
+  $display("upgrade_then_fill: %0d upgrades of %0d victim buffer lines, then one fill",
+           upgrades_done, NumVb);
+endtask
+
 // With DAT out stopped, snoops are still answered at once. DAT out holds one
 // line in its output buffer and the snoop data buffer the next ones; data
 // beyond that stays owed in its way or fill buffer line.
@@ -311,13 +347,17 @@ task automatic test_notice_overflow();
 endtask
 
 // Random fills and snoops over few lines, with backpressure on every channel,
-// and store ops when store_pct is set. Two operations are never open on one
-// set at once, so the reference can tell every answer without knowing the
-// victim choice.
+// and store ops when store_pct is set. Atomic ops are mixed in when the
+// plusarg amo_pct is set, which draws no random numbers while it is 0, so
+// the traffic of the older seeds stays as it was. Two operations are never
+// open on one set at once, so the reference can tell every answer without
+// knowing the victim choice.
 task automatic test_random(int unsigned store_pct = 0);
   int unsigned sets[2] = '{2, 34};
   int unsigned entry = 0;
+  int unsigned amo_pct = 0;
   gl_moesi_e grants[3] = '{MoesiS, MoesiE, MoesiM};
+  void'($value$plusargs("amo_pct=%d", amo_pct));
   rsp_stop_pct = 30;
   req_stop_pct = 30;
   dat_stop_pct = 30;
@@ -335,11 +375,33 @@ task automatic test_random(int unsigned store_pct = 0);
     foreach (st_open[e]) if (st_open[e][SetW-1:0] == SetW'(set)) busy = 1;
     for (int s = 0; s < NumStLocks; s++)
     if (sb_busy[s] && sb_lock_line[s][SetW-1:0] == SetW'(set)) busy = 1;
+    if (amo_open && amo_cur.line[SetW-1:0] == SetW'(set)) busy = 1;
+    foreach (amo_queue[i]) if (amo_queue[i].line[SetW-1:0] == SetW'(set)) busy = 1;
+    for (int s = 0; s < NumAmoLocks; s++)
+    if (amo_lock_valid[s] && amo_lock_line[s][SetW-1:0] == SetW'(set)) busy = 1;
+    foreach (clean_open[l]) if (l[SetW-1:0] == SetW'(set)) busy = 1;
+    if (amo_wb_open && amo_wb_line[SetW-1:0] == SetW'(set)) busy = 1;
+    // A CBO or walk step is answered before its Evict or WriteBack has left
+    // the REQ queue, and a victim buffer line holds its line until WbData.
+    if (amo_pct != 0) begin
+      if (amo_last_set == int'(set) && (req_valid || coh_req_count != 0)) busy = 1;
+      foreach (wb_go_open[l]) if (l[SetW-1:0] == SetW'(set)) busy = 1;
+      foreach (wb_queue_line[i]) if (wb_queue_line[i][SetW-1:0] == SetW'(set)) busy = 1;
+    end
     if (busy) begin
       step(1 + $urandom % 4);
       continue;
     end
-    if (line_state(
+    if (amo_pct != 0 && $urandom % 100 < amo_pct) begin
+      case ($urandom % 6)
+        0: amo_send(AmoOpUnique, line);
+        1: amo_send(AmoOpUnique, line, 1);
+        2: amo_send(AmoOpUnique, line, 1, 1);
+        3: amo_send(AmoOpClean, line);
+        4: amo_send(AmoOpFlush, line);
+        default: amo_send(AmoOpWalk, make_line(set, 0), 0, 0, $urandom % NumWays);
+      endcase
+    end else if (line_state(
             line
         ) == MoesiI && !(ref_loc.exists(
             line
@@ -411,6 +473,7 @@ task automatic race_snoop(logic [LineW-1:0] line, gl_snp_op_e op, output int uns
   flit.line     = line;
   race_ids[id]  = 1;
   race_open[id] = 1;
+  exp_touch[line] = exp_touch.exists(line) ? exp_touch[line] + 1 : 1;
   race_state.delete(id);
   race_data.delete(id);
   snp_queue.push_back(flit);
@@ -700,6 +763,408 @@ task automatic test_fill_utag();
   end
 endtask
 
+// ------------------------------------------------------------------------
+// ATOMIC UNIT SOURCE
+
+// Snoop data held back on DAT out until a SnpShared on line leaves it owed
+// in its way. The lines of sets base to base + NumSnpDataBuf fill the output
+// buffer and the snoop data buffer first.
+task automatic make_owing(logic [LineW-1:0] line, int unsigned base, int unsigned tag);
+  int unsigned held = Cfg.NumSnpDataBuf + 1;
+  for (int i = 0; i < held; i++) fill(make_line(base + i, tag + i), MoesiM);
+  settle();
+  dat_hold = 1;
+  for (int i = 0; i < held; i++) snoop(make_line(base + i, tag + i), SnpShared);
+  while (exp_rsp.size() != 0) step();
+  // the last filler may owe too, until its read-out takes the line freed by DAT out
+  step(10);
+  snoop(line, SnpShared);
+  while (exp_rsp.size() != 0) step();
+  step(5);
+  if (way_of(line) < 0 || !owe_mem[line[SetW-1:0]][way_of(line)])
+    fail($sformatf("line %h does not owe its data", line));
+endtask
+
+// a WriteClean whose answer the home holds, so its way stays pinned
+task automatic pin_line(logic [LineW-1:0] line);
+  home_hold = 1;
+  expect_amo("a line to pin", AmoOpClean, line, AmoResWb);
+  while (!clean_open.exists(line)) step();
+endtask
+
+// Every decision row of LR, SC and AMO ops.
+task automatic test_amo_unique();
+  logic [LineW-1:0] line_e = make_line(10, 3000);
+  logic [LineW-1:0] line_m = make_line(11, 3001);
+  logic [LineW-1:0] line_s = make_line(12, 3002);
+  logic [LineW-1:0] line_o = make_line(13, 3003);
+  logic [LineW-1:0] line_i = make_line(14, 3004);
+  logic [LineW-1:0] line_w = make_line(15, 3005);
+  logic [LineW-1:0] line_p = make_line(16, 3006);
+  logic [LineW-1:0] line_fb = make_line(17, 3007);
+  logic [LineW-1:0] line_vb;
+  logic [LineW-1:0] line_ow = make_line(18, 3008);
+  fill(line_e, MoesiE);
+  fill(line_m, MoesiM);
+  fill(line_s, MoesiS);
+  fill(line_o, MoesiM);
+  fill(line_w, MoesiE);
+  fill(line_p, MoesiM);
+  settle();
+  snoop(line_o, SnpShared);
+  settle();
+
+  // LR keeps E, an AMO writes M, M is granted as it is
+  expect_amo("E, LR", AmoOpUnique, line_e, AmoResGrant);
+  settle();
+  if (st_mem[10][way_of(line_e)] != MoesiE) fail("LR changed the state of its line");
+  expect_amo("E, AMO", AmoOpUnique, line_e, AmoResGrant, 1);
+  settle();
+  if (st_mem[10][way_of(line_e)] != MoesiM) fail("AMO grant on E did not write M");
+  expect_amo("M, AMO", AmoOpUnique, line_m, AmoResGrant, 1);
+  settle();
+
+  // a store lock retries, the unit's own lock slots are ignored
+  lock_valid[0] = 1'b1;
+  lock_line[0]  = line_w;
+  lock_way[0]   = WayW'(way_of(line_w));
+  expect_amo("a line locked by a store", AmoOpUnique, line_w, AmoResRetry, 1);
+  expect_amo("a line locked by a store, SC", AmoOpUnique, line_w, AmoResRetry, 1, 1);
+  lock_valid[0] = 1'b0;
+  for (int s = NumStLocks; s < NumLocks; s++) begin
+    lock_valid[s] = 1'b1;
+    lock_line[s]  = line_w;
+    lock_way[s]   = WayW'(way_of(line_w));
+  end
+  expect_amo("a line in the unit's own lock slots", AmoOpUnique, line_w, AmoResGrant, 1);
+  for (int s = NumStLocks; s < NumLocks; s++) lock_valid[s] = 1'b0;
+  settle();
+
+  // an SC without the line in E or M fails and sends nothing
+  expect_amo("S, SC", AmoOpUnique, line_s, AmoResFail, 1, 1);
+  expect_amo("O, SC", AmoOpUnique, line_o, AmoResFail, 1, 1);
+  expect_amo("I, SC", AmoOpUnique, line_i, AmoResFail, 1, 1);
+  expect_amo("E now M, SC", AmoOpUnique, line_e, AmoResGrant, 1, 1);
+  settle();
+
+  // permission misses
+  expect_amo("S", AmoOpUnique, line_s, AmoResWait, 1);
+  expect_amo("O", AmoOpUnique, line_o, AmoResWait, 1);
+  expect_amo("I", AmoOpUnique, line_i, AmoResWait, 1);
+  perm_answer = MissRetry;
+  expect_amo("S, MSHR retries", AmoOpUnique, line_s, AmoResRetry, 1);
+  expect_amo("I, MSHR retries", AmoOpUnique, line_i, AmoResRetry);
+  perm_answer = MissAlloc;
+  settle();
+
+  // the upgrade and the fill are granted, and the op asks again
+  open_upgrade(2, line_s);
+  comp(2);
+  settle();
+  expect_amo("S after Comp", AmoOpUnique, line_s, AmoResGrant, 1);
+  fill(line_i, MoesiM);
+  settle();
+  expect_amo("I after its fill", AmoOpUnique, line_i, AmoResGrant, 1);
+  settle();
+
+  // fill buffer, victim buffer, owing, pinned in O
+  inst_hold = 1;
+  fill(line_fb, MoesiE);
+  step(3);
+  expect_amo("a line in the fill buffer", AmoOpUnique, line_fb, AmoResRetry, 1);
+  inst_hold = 0;
+  settle();
+
+  home_hold = 1;
+  for (int i = 0; i < NumWays; i++) fill(make_line(22, 3100 + i), MoesiM);
+  wait_installs();
+  fill(make_line(22, 3200), MoesiE);
+  while (wb_waiting.size() == 0) step();
+  line_vb = wb_waiting[0].line;
+  expect_amo("a line in the victim buffer", AmoOpUnique, line_vb, AmoResRetry, 1);
+  expect_amo("a line in the victim buffer, SC", AmoOpUnique, line_vb, AmoResFail, 1, 1);
+  home_hold = 0;
+  settle();
+
+  fill(line_ow, MoesiM);
+  settle();
+  make_owing(line_ow, 40, 3300);
+  expect_amo("a way owing data", AmoOpUnique, line_ow, AmoResRetry, 1);
+  dat_hold = 0;
+  settle();
+
+  snoop(line_p, SnpShared);
+  settle();
+  pin_line(line_p);
+  expect_amo("a pinned line in O", AmoOpUnique, line_p, AmoResRetry, 1);
+  home_hold = 0;
+  settle();
+  if (line_state(line_p) != MoesiS) fail("WriteClean of O did not leave S");
+endtask
+
+// CBO clean and flush of lines in M, O, E, S and absent, and every reason to
+// retry.
+task automatic test_amo_cbo();
+  gl_moesi_e        states[5] = '{MoesiM, MoesiO, MoesiE, MoesiS, MoesiI};
+  gl_moesi_e        cleaned[5] = '{MoesiE, MoesiS, MoesiE, MoesiS, MoesiI};
+  gl_amo_op_kind_e  kinds[2] = '{AmoOpClean, AmoOpFlush};
+  int unsigned      done_before;
+  int unsigned      wb_before;
+  logic [LineW-1:0] line;
+  logic [LineW-1:0] line_fb = make_line(30, 3500);
+  logic [LineW-1:0] line_ow = make_line(31, 3501);
+  logic [LineW-1:0] line_mshr = make_line(32, 3502);
+  logic [LineW-1:0] line_vb;
+  logic [LineW-1:0] line_lk = make_line(33, 3503);
+  logic [LineW-1:0] line_pin = make_line(34, 3504);
+
+  foreach (kinds[k]) begin
+    foreach (states[g]) begin
+      gl_amo_res_kind_e want;
+      line = make_line(20 + k * 5 + g, 3400 + k * 5 + g);
+      if (states[g] != MoesiI) begin
+        fill(line, states[g] == MoesiO ? MoesiM : states[g]);
+        settle();
+        if (states[g] == MoesiO) snoop(line, SnpShared);
+        settle();
+      end
+      want = states[g] inside {MoesiM, MoesiO} ? AmoResWb : AmoResDone;
+      done_before = amo_wb_done_seen;
+      wb_before = wb_data_seen;
+      expect_amo(states[g].name(), kinds[k], line, want);
+      settle();
+      if (want == AmoResWb && amo_wb_done_seen != done_before + 1)
+        fail($sformatf("%s of %s: no done pulse", kinds[k].name(), states[g].name()));
+      if (want == AmoResWb && wb_data_seen != wb_before + 1)
+        fail($sformatf("%s of %s: no WbData", kinds[k].name(), states[g].name()));
+      if (want == AmoResDone && wb_data_seen != wb_before)
+        fail($sformatf("%s of %s: WbData sent", kinds[k].name(), states[g].name()));
+      if (kinds[k] == AmoOpClean && line_state(line) != cleaned[g])
+        fail($sformatf("clean of %s left %s", states[g].name(), line_state(line).name()));
+      if (kinds[k] == AmoOpFlush && (line_state(line) != MoesiI || way_of(line) >= 0))
+        fail($sformatf("flush of %s left the line in the cache", states[g].name()));
+    end
+  end
+
+  // every reason to retry, for both kinds
+  fill(line_ow, MoesiM);
+  fill(line_lk, MoesiM);
+  fill(line_pin, MoesiM);
+  settle();
+  foreach (kinds[k]) begin
+    inst_hold = 1;
+    fill(line_fb, MoesiM);
+    step(3);
+    expect_amo("a line in the fill buffer", kinds[k], line_fb, AmoResRetry);
+    inst_hold = 0;
+    settle();
+    expect_amo("a line that left the fill buffer", AmoOpFlush, line_fb, AmoResWb);
+    settle();
+
+    lock_valid[1] = 1'b1;
+    lock_line[1]  = line_lk;
+    lock_way[1]   = WayW'(way_of(line_lk));
+    expect_amo("a line locked by a store", kinds[k], line_lk, AmoResRetry);
+    lock_valid[1] = 1'b0;
+    lock_valid[NumStLocks] = 1'b1;
+    lock_line[NumStLocks]  = line_lk;
+    lock_way[NumStLocks]   = WayW'(way_of(line_lk));
+    lock_valid[NumStLocks+1] = 1'b1;
+    lock_line[NumStLocks+1]  = line_lk;
+    lock_way[NumStLocks+1]   = WayW'(way_of(line_lk));
+    expect_amo("a line in the unit's own lock slots", kinds[k], line_lk,
+               line_state(line_lk) inside {MoesiM, MoesiO} ? AmoResWb : AmoResDone);
+    lock_valid[NumStLocks] = 1'b0;
+    lock_valid[NumStLocks+1] = 1'b0;
+    settle();
+
+    mshr_valid[7]   = 1'b1;
+    mshr_line[7]    = line_mshr;
+    mshr_upgrade[7] = 1'b0;
+    expect_amo("a line with an MSHR open", kinds[k], line_mshr, AmoResRetry);
+    mshr_valid[7] = 1'b0;
+
+    pin_line(line_pin);
+    expect_amo("a pinned line", kinds[k], line_pin, AmoResRetry);
+    home_hold = 0;
+    settle();
+    snoop(line_pin, SnpShared);
+    settle();
+    if (line_state(line_pin) != MoesiS) fail("pinned line not in S");
+    snoop(line_pin, SnpUnique);
+    settle();
+    fill(line_pin, MoesiM);
+    settle();
+  end
+
+  home_hold = 1;
+  for (int i = 0; i < NumWays; i++) fill(make_line(36, 3600 + i), MoesiM);
+  wait_installs();
+  fill(make_line(36, 3700), MoesiE);
+  while (wb_waiting.size() == 0) step();
+  line_vb = wb_waiting[0].line;
+  expect_amo("a line in the victim buffer", AmoOpClean, line_vb, AmoResRetry);
+  expect_amo("a line in the victim buffer", AmoOpFlush, line_vb, AmoResRetry);
+  home_hold = 0;
+  settle();
+
+  make_owing(line_ow, 40, 3800);
+  expect_amo("a way owing data", AmoOpClean, line_ow, AmoResRetry);
+  expect_amo("a way owing data", AmoOpFlush, line_ow, AmoResRetry);
+  dat_hold = 0;
+  settle();
+  expect_amo("the line once its data left", AmoOpFlush, line_ow, AmoResWb);
+  settle();
+endtask
+
+// WriteClean meets SnpUnique before WbGo: the way answers with its data, the
+// entry turns stale and frees at WbStale, with the done pulse and no WbData.
+task automatic test_amo_clean_stale();
+  logic [LineW-1:0] line = make_line(40, 3900);
+  int unsigned done_before;
+  int unsigned wb_before;
+  fill(line, MoesiM);
+  settle();
+  done_before = amo_wb_done_seen;
+  wb_before = wb_data_seen;
+  pin_line(line);
+  snoop(line, SnpUnique);
+  wait_answers();
+  if (amo_wb_done_seen != done_before) fail("done pulse before WbStale");
+  home_hold = 0;
+  settle();
+  if (amo_wb_done_seen != done_before + 1) fail("no done pulse after WbStale");
+  if (wb_data_seen != wb_before) fail("WbData sent for a stale WriteClean");
+  if (snp_data_seen != 1) fail("SnpUnique on the pinned line sent no SnpData");
+endtask
+
+// SnpShared before WbGo turns the pinned M into O, and WbGo then O into S.
+task automatic test_amo_clean_shared();
+  logic [LineW-1:0] line = make_line(41, 3910);
+  int unsigned done_before;
+  fill(line, MoesiM);
+  settle();
+  done_before = amo_wb_done_seen;
+  pin_line(line);
+  snoop(line, SnpShared);
+  wait_answers();
+  step(5);
+  if (st_mem[41][way_of(line)] != MoesiO) fail("pinned M not O after SnpShared");
+  home_hold = 0;
+  settle();
+  if (st_mem[41][way_of(line)] != MoesiS) fail("WbGo did not turn O into S");
+  if (amo_wb_done_seen != done_before + 1) fail("no done pulse after WbData");
+  if (wb_data_seen != 1 || snp_data_seen != 1) fail("WbData or SnpData missing");
+endtask
+
+// Installs fill the set of a pinned way, which is never their victim, and a
+// walk step and a flush retry on it.
+task automatic test_amo_clean_pinned();
+  logic [LineW-1:0] line = make_line(42, 3920);
+  int way;
+  fill(line, MoesiM);
+  settle();
+  way = way_of(line);
+  pin_line(line);
+  for (int i = 0; i < 2 * NumWays; i++) begin
+    fill(make_line(42, 4000 + i), MoesiE);
+    if (i % NumFb == NumFb - 1) wait_installs();
+    if (way_of(line) != way || st_mem[42][way] != MoesiM)
+      fail($sformatf("pinned line left way %0d after %0d installs", way, i));
+  end
+  wait_installs();
+  if (way_of(line) != way) fail("pinned line replaced");
+  expect_amo("a pinned way", AmoOpWalk, make_line(42, 0), AmoResRetry, 0, 0, way);
+  expect_amo("a pinned line", AmoOpFlush, line, AmoResRetry);
+  home_hold = 0;
+  settle();
+  if (st_mem[42][way] != MoesiE) fail("WbGo did not turn M into E");
+  // unpinned now, so the next installs may take it
+  for (int i = 0; i < NumWays; i++) fill(make_line(42, 4100 + i), MoesiE);
+  settle();
+endtask
+
+// A walk over one set with a way in every state and one owing data.
+task automatic test_amo_walk();
+  int unsigned      set = 50;
+  logic [LineW-1:0] line_m = make_line(set, 4200);
+  logic [LineW-1:0] line_o = make_line(set, 4201);
+  logic [LineW-1:0] line_e = make_line(set, 4202);
+  logic [LineW-1:0] line_s = make_line(set, 4203);
+  logic [LineW-1:0] line_ow = make_line(set, 4204);
+  int               owing_way;
+  gl_amo_res_kind_e res;
+  fill(line_m, MoesiM);
+  fill(line_o, MoesiM);
+  fill(line_e, MoesiE);
+  fill(line_s, MoesiS);
+  fill(line_ow, MoesiM);
+  settle();
+  snoop(line_o, SnpShared);
+  settle();
+  make_owing(line_ow, 52, 4300);
+  owing_way = way_of(line_ow);
+
+  // The owing way is retried first, while DAT out is stopped. The dirty
+  // lines need DAT out to free their victim buffer lines.
+  expect_amo("the owing way", AmoOpWalk, make_line(set, 0), AmoResRetry, 0, 0, owing_way);
+  dat_hold = 0;
+  settle();
+
+  // a store lock on one way retries too
+  lock_valid[0] = 1'b1;
+  lock_line[0]  = line_e;
+  lock_way[0]   = WayW'(way_of(line_e));
+  expect_amo("a way locked by a store", AmoOpWalk, make_line(set, 0), AmoResRetry, 0, 0,
+             way_of(line_e));
+  lock_valid[0] = 1'b0;
+
+  for (int w = 0; w < NumWays; w++) begin
+    amo_do(AmoOpWalk, make_line(set, 0), res, 0, 0, w);
+    if (res != AmoResDone) fail($sformatf("walk of way %0d: %s", w, res.name()));
+  end
+  settle();
+  for (int w = 0; w < NumWays; w++) begin
+    if (st_mem[set][w] != MoesiI) fail($sformatf("way %0d of the walked set in %s", w,
+                                                  st_mem[set][w].name()));
+  end
+endtask
+
+// An LR opens its hold window, a snoop on the line waits in a slot, and an
+// SC of the reservation is still admitted and granted. The snoop is
+// answered after the SC's write has landed, with the written data.
+task automatic test_amo_sc_snoop();
+  logic [LineW-1:0] line = make_line(55, 4400);
+  int unsigned      id;
+  int unsigned      waited = 0;
+  fill(line, MoesiE);
+  settle();
+  lr_hold_cycles = 16;
+  amo_lock_cycles = 3;
+  expect_amo("E, LR", AmoOpUnique, line, AmoResGrant);
+  race_snoop(line, SnpUnique, id);
+  while (!snp_wait && waited < 50) begin
+    step();
+    waited++;
+  end
+  if (!snp_wait) fail("snoop on the held line did not wait");
+  expect_amo("the held line, SC", AmoOpUnique, line, AmoResGrant, 1, 1);
+  if (!race_open.exists(id)) fail("snoop answered before the SC's write");
+  while (race_open.exists(id) && waited < 500) begin
+    step();
+    waited++;
+  end
+  settle();
+  if (!race_state.exists(id) || race_state[id] != MoesiI || !race_flag[id]) begin
+    fail("snoop after the SC not answered I with data");
+  end else if (!race_data.exists(id) || race_data[id] != ref_data[line]) begin
+    fail("SnpData after the SC does not carry the SC's write");
+  end
+  leave_line(line);
+  race_ids.delete(id);
+  lr_hold_cycles = 0;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "snoop_table": test_snoop_table();
@@ -710,6 +1175,7 @@ task automatic run_test(string name);
     "upgrade": test_upgrade();
     "upgrade_convert": test_upgrade_convert();
     "upgrade_not_victim": test_upgrade_not_victim();
+    "upgrade_then_fill": test_upgrade_then_fill();
     "owed_data": test_owed_data();
     "lock_wait": test_lock_wait();
     "second_pass_snoop": test_second_pass_snoop();
@@ -723,6 +1189,13 @@ task automatic run_test(string name);
     "store_snoop_race": test_store_snoop_race();
     "store_victim_lock": test_store_victim_lock();
     "fill_utag": test_fill_utag();
+    "amo_unique": test_amo_unique();
+    "amo_cbo": test_amo_cbo();
+    "amo_clean_stale": test_amo_clean_stale();
+    "amo_clean_shared": test_amo_clean_shared();
+    "amo_clean_pinned": test_amo_clean_pinned();
+    "amo_walk": test_amo_walk();
+    "amo_sc_snoop": test_amo_sc_snoop();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
