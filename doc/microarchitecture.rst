@@ -162,6 +162,19 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
   store that joins a ReadShared is woken after S or E has been installed, and
   it then asks again for an Upgrade or a grant.
 * A load never joins an Upgrade. It gets RETRY until the upgrade is converted.
+* A permission miss that needs an Upgrade takes only an MSHR and never waits
+  in the pending-miss queue, so the victim choice and the snoop conversion of
+  the state pipe always see it. With no MSHR free it gets MissRetry. A queued
+  Upgrade was hidden from the victim choice, which could evict its O line; the
+  WriteBack then left behind the Upgrade on REQ and the home granted M to a
+  line the cache no longer held.
+* A permission miss refused for lack of room holds load misses off new MSHRs
+  and queue entries. They get MissRetry, though they may still join an
+  existing miss, until a permission miss takes an MSHR or queue entry, or
+  until 64 cycles after the last such refusal. Without the hold, load misses
+  retried every cycle took each freed entry and a store could wait for
+  thousands of cycles. The 64-cycle limit ends the hold when the refused
+  request does not come back, as for an SC whose reservation was lost.
 * Comp moves the MSHR to a granted state, and the MSHR offers an
   ``InstUpgrade`` install with grant M. Its CompAck leaves only after
   ``inst_done_i`` for that install, because no buffer holds the grant for a
@@ -344,3 +357,125 @@ The store port and the line port take all their selected banks or none. The
 store port is granted when no requester above it asks for any of its banks,
 and its read data is on ``st_rdata_o`` (all eight banks) in the next cycle, as
 for the line port.
+
+Atomic unit
+-----------
+
+``gl_amo`` takes one atomic at a time from the core's atomic channel and
+answers it through one response register, so responses leave in request
+order. ``amo_req_stop_o`` is a register that rises in the cycle after a
+request transfers and falls in the cycle after its response transfers.
+``gl_amo_alu`` holds the read-modify-write datapath and ``gl_amo_flush`` the
+flush-all walker.
+
+Sequence
+~~~~~~~~
+
+A request with op 14 or 15, or a misaligned LR, SC or AMO, is answered ERROR
+in the next cycle and has no effect. An SC whose line does not hold the
+reservation is answered 1 in the next cycle and clears the reservation. Every
+other request goes through these steps.
+
+#. The store buffer is held (``hold_i`` of ``gl_st_buf``) from the cycle after
+   the request transfers until the response is loaded. The unit waits for
+   ``empty_o``, which already counts a store that transferred in the
+   request's own cycle.
+#. The op is offered to the state pipe and kept up until it transfers. LR, SC
+   and the AMOs send ``AmoOpUnique`` (``write`` set for SC and the AMOs), CBO
+   clean sends ``AmoOpClean``, and CBO flush and inval send ``AmoOpFlush``.
+   ``sc`` is set on an SC while the hold window of its reservation is open.
+#. The result is acted on as the table below says.
+#. A granted op locks its line, reads the word and, except for an LR, writes
+   the merged word back. The response is loaded when the write is granted
+   (for an LR when the loaded value is ready).
+
+=============== ================================================================
+Result          What the unit does
+=============== ================================================================
+``AmoResGrant`` Takes the way and starts the locked access. An SC whose
+                reservation has gone by now answers 1, takes no lock and
+                writes nothing.
+``AmoResWait``  Waits for ``amo_wake`` and then offers the op again.
+                ``amo_wake_err`` answers ERROR.
+``AmoResRetry`` Offers the op again after 3 cycles.
+``AmoResDone``  CBO: answers 0.
+``AmoResWb``    CBO: answers 0 after the ``amo_wb_done`` pulse.
+``AmoResFail``  SC: answers 1.
+=============== ================================================================
+
+Before an SC is offered again, its reservation is checked once more, and a
+lost reservation answers 1 without sending the op.
+
+Locked access
+~~~~~~~~~~~~~
+
+The word is read through the data array's atomic port at bank PA[5:3] and row
+``{set, way}``. The pipeline is arranged so that the 64-bit add and compare
+stand alone between registers.
+
+===== ====================================================================
+Cycle Work
+===== ====================================================================
+g     ``AmoResGrant`` arrives
+g+1   lock shown, bank read requested (the atomic read ranks last at the bank)
+r+1   bank word registered, operands aligned on the way in
+r+2   64-bit add and compare, registered
+r+3   result select and merge, bank write requested (atomic write priority)
+===== ====================================================================
+
+Here r is the cycle in which the read is granted, g+1 at the earliest. An SC
+with a D width skips the read and requests its write in g+1. A W op keeps its
+operands in the half of the word given by PA[2]: in the upper half they are
+placed over 32 zero bits, and in the lower half they are sign-extended, or
+zero-extended for ``AmoMinu`` and ``AmoMaxu``. The 64-bit add and compare then
+give the 32-bit result and order, the other half of the word is written back
+unchanged, and the old value is returned sign-extended.
+
+Lock slots and reservation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit drives the two lock slots after the store buffer's.
+
+============== ===================== ============================================
+Slot           Shown                 Line, way
+============== ===================== ============================================
+NumStLocks+0   from g+1 until the    the op's line, the granted way
+               write is granted (LR:
+               until the read is)
+NumStLocks+1   ``LR_HOLD`` cycles     the reservation's line and way
+               from the cycle after
+               the LR's grant
+============== ===================== ============================================
+
+The reservation is one line and the way of its LR. It is set at the LR's
+grant and cleared by ``touch_valid_o`` of ``gl_coh`` on its line, by the
+transfer of another LR, by the end of any SC, by the transfer of a CBO on its
+line, by the flush-all start pulse and by reset. The hold window closes
+whenever the reservation clears, so it closes in the cycle in which a
+successful SC's lock is first shown.
+
+Flush-all
+---------
+
+The walker starts on ``flush_start_o`` of ``gl_amo_regs`` (cycle t+1 for a
+FLUSH write that transfers in cycle t) and drives ``flush_busy_i`` from its
+own state. From t+2 the store channel and the atomic channel are stopped and
+the load pipes' ``hold_i`` is high. Each load pipe registers its hold, so its
+request channel stops in t+3. An atomic already taken runs to its end.
+
+The walk starts when all of these hold, checked from t+4:
+
+* ``empty_o`` of the store buffer,
+* ``idle_o`` of every load pipe, which is low while a load is in the request
+  buffer, S2, S3 or the response buffer,
+* ``busy_o`` of ``gl_mshr`` low (MSHRs, pending-miss queue, fill buffer),
+* the atomic unit without an open op.
+
+The walk sends one ``AmoOpWalk`` at a time in the order way 0 of sets 0 to
+63, then way 1, and so on, and the next op waits for the result of the last.
+The state pipe holds one op of the atomic unit at a time, so a walk takes
+about four cycles a way, 4,096 cycles in the large build. An
+``AmoResRetry`` sends the same way again after 3 cycles. A walk op on a way
+that is already I changes nothing. After the last result the walker waits
+for ``vb_busy_o`` of ``gl_coh`` to fall and then clears its busy flag, which
+opens the channels again. Snoops are served throughout.

@@ -2,298 +2,305 @@
 module gl_l1d
   import gl_pkg::*;
 #(
-  parameter gl_cfg_t Cfg            = GlCfgLarge,
-  parameter type     ld_req_t       = gl_ld_req_t,
-  parameter type     ld_pa_t        = gl_ld_pa_t,
-  parameter type     ld_rsp_t       = gl_ld_rsp_t,
-  parameter type     ld_kill_t      = gl_ld_kill_t,
-  parameter type     st_req_t       = gl_st_req_t,
-  parameter type     amo_req_t      = gl_amo_req_t,
-  parameter type     amo_rsp_t      = gl_amo_rsp_t,
-  parameter type     reg_req_t      = gl_reg_req_t,
-  parameter type     reg_rsp_t      = gl_reg_rsp_t,
-  parameter type     evn_t          = gl_evn_t,
-  parameter type     req_flit_t     = gl_req_flit_t,
-  parameter type     snp_flit_t     = gl_snp_flit_t,
-  parameter type     rsp_out_flit_t = gl_rsp_out_flit_t,
-  parameter type     rsp_in_flit_t  = gl_rsp_in_flit_t,
-  parameter type     dat_out_flit_t = gl_dat_out_flit_t,
-  parameter type     dat_in_flit_t  = gl_dat_in_flit_t,
-  localparam int unsigned NumPipes  = Cfg.NumLdPipes
+  parameter  gl_cfg_t     Cfg            = GlCfgLarge,
+  parameter  type         ld_req_t       = gl_ld_req_t,
+  parameter  type         ld_pa_t        = gl_ld_pa_t,
+  parameter  type         ld_rsp_t       = gl_ld_rsp_t,
+  parameter  type         ld_kill_t      = gl_ld_kill_t,
+  parameter  type         st_req_t       = gl_st_req_t,
+  parameter  type         amo_req_t      = gl_amo_req_t,
+  parameter  type         amo_rsp_t      = gl_amo_rsp_t,
+  parameter  type         reg_req_t      = gl_reg_req_t,
+  parameter  type         reg_rsp_t      = gl_reg_rsp_t,
+  parameter  type         evn_t          = gl_evn_t,
+  parameter  type         req_flit_t     = gl_req_flit_t,
+  parameter  type         snp_flit_t     = gl_snp_flit_t,
+  parameter  type         rsp_out_flit_t = gl_rsp_out_flit_t,
+  parameter  type         rsp_in_flit_t  = gl_rsp_in_flit_t,
+  parameter  type         dat_out_flit_t = gl_dat_out_flit_t,
+  parameter  type         dat_in_flit_t  = gl_dat_in_flit_t,
+  localparam int unsigned NumPipes       = Cfg.NumLdPipes
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // LOAD PORTS
-  input  logic    [NumPipes-1:0] ld_req_valid_i,
-  input  ld_req_t [NumPipes-1:0] ld_req_i,
-  output logic    [NumPipes-1:0] ld_req_stop_o,
-  input  logic    [NumPipes-1:0] ld_pa_valid_i,
-  input  ld_pa_t  [NumPipes-1:0] ld_pa_i,
-  output logic    [NumPipes-1:0] ld_pa_stop_o,
-  output logic    [NumPipes-1:0] ld_rsp_valid_o,
-  output ld_rsp_t [NumPipes-1:0] ld_rsp_o,
-  input  logic    [NumPipes-1:0] ld_rsp_stop_i,
-  input  logic                   ld_kill_valid_i,
-  input  ld_kill_t               ld_kill_i,
+  input  logic     [NumPipes-1:0] ld_req_valid_i,
+  input  ld_req_t  [NumPipes-1:0] ld_req_i,
+  output logic     [NumPipes-1:0] ld_req_stop_o,
+  input  logic     [NumPipes-1:0] ld_pa_valid_i,
+  input  ld_pa_t   [NumPipes-1:0] ld_pa_i,
+  output logic     [NumPipes-1:0] ld_pa_stop_o,
+  output logic     [NumPipes-1:0] ld_rsp_valid_o,
+  output ld_rsp_t  [NumPipes-1:0] ld_rsp_o,
+  input  logic     [NumPipes-1:0] ld_rsp_stop_i,
+  input  logic                    ld_kill_valid_i,
+  input  ld_kill_t                ld_kill_i,
 
   // COMMITTED STORES
-  input  logic                   st_valid_i,
-  input  st_req_t                st_i,
-  output logic                   st_stop_o,
+  input  logic    st_valid_i,
+  input  st_req_t st_i,
+  output logic    st_stop_o,
 
   // ATOMICS AND CBOS
-  input  logic                   amo_req_valid_i,
-  input  amo_req_t               amo_req_i,
-  output logic                   amo_req_stop_o,
-  output logic                   amo_rsp_valid_o,
-  output amo_rsp_t               amo_rsp_o,
-  input  logic                   amo_rsp_stop_i,
+  input  logic     amo_req_valid_i,
+  input  amo_req_t amo_req_i,
+  output logic     amo_req_stop_o,
+  output logic     amo_rsp_valid_o,
+  output amo_rsp_t amo_rsp_o,
+  input  logic     amo_rsp_stop_i,
 
   // REGISTERS
-  input  logic                   reg_req_valid_i,
-  input  reg_req_t               reg_req_i,
-  output logic                   reg_req_stop_o,
-  output logic                   reg_rsp_valid_o,
-  output reg_rsp_t               reg_rsp_o,
-  input  logic                   reg_rsp_stop_i,
+  input  logic     reg_req_valid_i,
+  input  reg_req_t reg_req_i,
+  output logic     reg_req_stop_o,
+  output logic     reg_rsp_valid_o,
+  output reg_rsp_t reg_rsp_o,
+  input  logic     reg_rsp_stop_i,
 
   // EVICTION NOTICES AND STATUS
-  output logic                   evn_valid_o,
-  output evn_t                   evn_o,
-  input  logic                   evn_stop_i,
-  output logic                   sb_empty_o,
-  output logic                   err_irq_o,
+  output logic evn_valid_o,
+  output evn_t evn_o,
+  input  logic evn_stop_i,
+  output logic sb_empty_o,
+  output logic err_irq_o,
 
   // FABRIC LINK
-  output logic                   link_req_o,
-  input  logic                   link_ack_i,
+  output logic link_req_o,
+  input  logic link_ack_i,
 
-  output logic                   req_valid_o,
-  output req_flit_t              req_flit_o,
-  input  logic                   req_credit_i,
+  output logic      req_valid_o,
+  output req_flit_t req_flit_o,
+  input  logic      req_credit_i,
 
-  input  logic                   snp_valid_i,
-  input  snp_flit_t              snp_flit_i,
-  output logic                   snp_credit_o,
+  input  logic      snp_valid_i,
+  input  snp_flit_t snp_flit_i,
+  output logic      snp_credit_o,
 
-  output logic                   rsp_out_valid_o,
-  output rsp_out_flit_t          rsp_out_flit_o,
-  input  logic                   rsp_out_credit_i,
+  output logic          rsp_out_valid_o,
+  output rsp_out_flit_t rsp_out_flit_o,
+  input  logic          rsp_out_credit_i,
 
-  input  logic                   rsp_in_valid_i,
-  input  rsp_in_flit_t           rsp_in_flit_i,
-  output logic                   rsp_in_credit_o,
+  input  logic         rsp_in_valid_i,
+  input  rsp_in_flit_t rsp_in_flit_i,
+  output logic         rsp_in_credit_o,
 
-  output logic                   dat_out_valid_o,
-  output dat_out_flit_t          dat_out_flit_o,
-  input  logic                   dat_out_credit_i,
+  output logic          dat_out_valid_o,
+  output dat_out_flit_t dat_out_flit_o,
+  input  logic          dat_out_credit_i,
 
-  input  logic                   dat_in_valid_i,
-  input  dat_in_flit_t           dat_in_flit_i,
-  output logic                   dat_in_credit_o
+  input  logic         dat_in_valid_i,
+  input  dat_in_flit_t dat_in_flit_i,
+  output logic         dat_in_credit_o
 );
 
-  localparam int unsigned NumWays  = Cfg.NumWays;
-  localparam int unsigned NumMshr  = Cfg.NumMshr;
-  localparam int unsigned NumFb    = Cfg.NumFillBuf;
-  localparam int unsigned NumVb    = Cfg.NumVictBuf;
-  localparam int unsigned NumSt    = Cfg.NumStBuf;
-  localparam int unsigned PlruW    = NumWays - 1;
-  localparam int unsigned RowW     = SetW + WayW;
+  localparam int unsigned NumWays = Cfg.NumWays;
+  localparam int unsigned NumMshr = Cfg.NumMshr;
+  localparam int unsigned NumFb = Cfg.NumFillBuf;
+  localparam int unsigned NumVb = Cfg.NumVictBuf;
+  localparam int unsigned NumSt = Cfg.NumStBuf;
+  localparam int unsigned PlruW = NumWays - 1;
+  localparam int unsigned RowW = SetW + WayW;
 
   // TAG ARRAY WIRES
-  logic      [NumPipes-1:0]                        tag_rd;
-  logic      [NumPipes-1:0][   SetW-1:0]           tag_rd_set;
-  logic      [NumPipes-1:0]                        tag_rd_gnt;
-  logic      [NumPipes-1:0][NumWays-1:0][TagW-1:0] tag_rd_row;
-  logic      [NumPipes-1:0][   SetW-1:0]           utag_set;
-  logic      [NumPipes-1:0][NumWays-1:0][UtagW-1:0] utag_row;
-  logic      [NumPipes-1:0][NumWays-1:0]           utag_valid;
-  logic      [NumPipes-1:0]                        utag_train;
-  logic      [NumPipes-1:0][   SetW-1:0]           utag_train_set;
-  logic      [NumPipes-1:0][   WayW-1:0]           utag_train_way;
-  logic      [NumPipes-1:0][  UtagW-1:0]           utag_train_hash;
-  logic      [NumPipes-1:0][   SetW-1:0]           state_set;
-  gl_moesi_e [NumPipes-1:0][NumWays-1:0]           state_row;
-  logic      [NumPipes-1:0]                        plru_hit;
-  logic      [NumPipes-1:0][   SetW-1:0]           plru_hit_set;
-  logic      [NumPipes-1:0][   WayW-1:0]           plru_hit_way;
+  logic             [    NumPipes-1:0]                          tag_rd;
+  logic             [    NumPipes-1:0][    SetW-1:0]            tag_rd_set;
+  logic             [    NumPipes-1:0]                          tag_rd_gnt;
+  logic             [    NumPipes-1:0][ NumWays-1:0][ TagW-1:0] tag_rd_row;
+  logic             [    NumPipes-1:0][    SetW-1:0]            utag_set;
+  logic             [    NumPipes-1:0][ NumWays-1:0][UtagW-1:0] utag_row;
+  logic             [    NumPipes-1:0][ NumWays-1:0]            utag_valid;
+  logic             [    NumPipes-1:0]                          utag_train;
+  logic             [    NumPipes-1:0][    SetW-1:0]            utag_train_set;
+  logic             [    NumPipes-1:0][    WayW-1:0]            utag_train_way;
+  logic             [    NumPipes-1:0][   UtagW-1:0]            utag_train_hash;
+  logic             [    NumPipes-1:0][    SetW-1:0]            state_set;
+  gl_moesi_e        [    NumPipes-1:0][ NumWays-1:0]            state_row;
+  logic             [    NumPipes-1:0]                          plru_hit;
+  logic             [    NumPipes-1:0][    SetW-1:0]            plru_hit_set;
+  logic             [    NumPipes-1:0][    WayW-1:0]            plru_hit_way;
 
-  logic                                  sh_rd;
-  logic      [   SetW-1:0]               sh_rd_set;
-  logic      [NumWays-1:0][TagW-1:0]     sh_rd_row;
-  logic                                  row_wr;
-  logic      [   SetW-1:0]               row_wr_set;
-  logic      [NumWays-1:0][TagW-1:0]     row_wr_row;
-  logic                                  state_wr;
-  logic      [   SetW-1:0]               state_wr_set;
-  logic      [   WayW-1:0]               state_wr_way;
-  gl_moesi_e                             state_wr_state;
-  logic                                  state_wr_owing;
-  logic                                  utag_wr;
-  logic      [   SetW-1:0]               utag_wr_set;
-  logic      [   WayW-1:0]               utag_wr_way;
-  logic      [  UtagW-1:0]               utag_wr_hash;
-  logic                                  plru_fill;
-  logic      [   SetW-1:0]               plru_fill_set;
-  logic      [   WayW-1:0]               plru_fill_way;
-  logic      [   SetW-1:0]               plru_set;
-  logic      [  PlruW-1:0]               plru_bits;
-  logic      [   SetW-1:0]               coh_state_set;
-  gl_moesi_e [NumWays-1:0]               coh_state_row;
-  logic      [NumWays-1:0]               coh_owing_row;
+  logic                                                         sh_rd;
+  logic             [        SetW-1:0]                          sh_rd_set;
+  logic             [     NumWays-1:0][    TagW-1:0]            sh_rd_row;
+  logic                                                         row_wr;
+  logic             [        SetW-1:0]                          row_wr_set;
+  logic             [     NumWays-1:0][    TagW-1:0]            row_wr_row;
+  logic                                                         state_wr;
+  logic             [        SetW-1:0]                          state_wr_set;
+  logic             [        WayW-1:0]                          state_wr_way;
+  gl_moesi_e                                                    state_wr_state;
+  logic                                                         state_wr_owing;
+  logic                                                         utag_wr;
+  logic             [        SetW-1:0]                          utag_wr_set;
+  logic             [        WayW-1:0]                          utag_wr_way;
+  logic             [       UtagW-1:0]                          utag_wr_hash;
+  logic                                                         plru_fill;
+  logic             [        SetW-1:0]                          plru_fill_set;
+  logic             [        WayW-1:0]                          plru_fill_way;
+  logic             [        SetW-1:0]                          plru_set;
+  logic             [       PlruW-1:0]                          plru_bits;
+  logic             [        SetW-1:0]                          coh_state_set;
+  gl_moesi_e        [     NumWays-1:0]                          coh_state_row;
+  logic             [     NumWays-1:0]                          coh_owing_row;
 
   // DATA ARRAY WIRES
-  logic [NumPipes-1:0]                 s1_req;
-  logic [NumPipes-1:0][   BankW-1:0]   s1_bank;
-  logic [NumPipes-1:0][    RowW-1:0]   s1_row;
-  logic [NumPipes-1:0]                 s1_gnt;
-  logic [NumPipes-1:0][   WordW-1:0]   s1_rdata;
-  logic [NumPipes-1:0]                 s2_req;
-  logic [NumPipes-1:0][   BankW-1:0]   s2_bank;
-  logic [NumPipes-1:0][    RowW-1:0]   s2_row;
-  logic [NumPipes-1:0]                 s2_gnt;
-  logic [NumPipes-1:0][   WordW-1:0]   s2_rdata;
-  logic                                coh_bank_req;
-  logic                                coh_bank_write;
-  logic [    RowW-1:0]                 coh_bank_row;
-  logic [NumBanks-1:0][WordW-1:0]      coh_bank_wdata;
-  logic                                coh_bank_gnt;
-  logic [NumBanks-1:0][WordW-1:0]      coh_bank_rdata;
+  logic             [    NumPipes-1:0]                          s1_req;
+  logic             [    NumPipes-1:0][   BankW-1:0]            s1_bank;
+  logic             [    NumPipes-1:0][    RowW-1:0]            s1_row;
+  logic             [    NumPipes-1:0]                          s1_gnt;
+  logic             [    NumPipes-1:0][   WordW-1:0]            s1_rdata;
+  logic             [    NumPipes-1:0]                          s2_req;
+  logic             [    NumPipes-1:0][   BankW-1:0]            s2_bank;
+  logic             [    NumPipes-1:0][    RowW-1:0]            s2_row;
+  logic             [    NumPipes-1:0]                          s2_gnt;
+  logic             [    NumPipes-1:0][   WordW-1:0]            s2_rdata;
+  logic                                                         coh_bank_req;
+  logic                                                         coh_bank_write;
+  logic             [        RowW-1:0]                          coh_bank_row;
+  logic             [    NumBanks-1:0][   WordW-1:0]            coh_bank_wdata;
+  logic                                                         coh_bank_gnt;
+  logic             [    NumBanks-1:0][   WordW-1:0]            coh_bank_rdata;
 
   // MSHR WIRES
-  logic         [NumPipes-1:0] miss_valid;
-  gl_miss_req_t [NumPipes-1:0] miss_req;
-  gl_miss_res_e [NumPipes-1:0] miss_res;
-  logic         [NumPipes-1:0] fill_valid;
-  gl_fill_rsp_t [NumPipes-1:0] fill_rsp;
-  logic         [NumPipes-1:0] fill_stop;
+  logic             [    NumPipes-1:0]                          miss_valid;
+  gl_miss_req_t     [    NumPipes-1:0]                          miss_req;
+  gl_miss_res_e     [    NumPipes-1:0]                          miss_res;
+  logic             [    NumPipes-1:0]                          fill_valid;
+  gl_fill_rsp_t     [    NumPipes-1:0]                          fill_rsp;
+  logic             [    NumPipes-1:0]                          fill_stop;
 
-  logic                                inst_valid;
-  gl_install_t                         inst;
-  logic                                inst_stop;
-  logic                                inst_done;
-  gl_inst_kind_e                       inst_done_kind;
-  logic      [MshrW-1:0]               inst_done_index;
-  logic      [NumFb-1:0]               fb_valid;
-  logic      [NumFb-1:0][   LineW-1:0] fb_line;
-  gl_moesi_e [NumFb-1:0]               fb_state;
-  logic      [NumFb-1:0][LineBits-1:0] fb_data;
-  logic                                fb_snoop;
-  logic      [MshrW-1:0]               fb_snoop_index;
-  gl_moesi_e                           fb_snoop_state;
-  logic      [NumMshr-1:0]             mshr_valid;
-  logic      [NumMshr-1:0][LineW-1:0]  mshr_line;
-  logic      [NumMshr-1:0]             mshr_upgrade;
-  logic                                upg_convert;
-  logic      [MshrW-1:0]               upg_convert_index;
-  logic      [NumVb-1:0]               vb_valid;
-  logic      [NumVb-1:0][LineW-1:0]    vb_line;
-  logic                                vb_busy;
-  logic      [NumSt-1:0]               st_wake;
-  logic      [NumSt-1:0]               st_wake_err;
-  logic                                amo_wake;
-  logic                                amo_wake_err;
-  logic                                mshr_busy;
-  logic                                err_fill;
-  logic      [LineW-1:0]               err_fill_line;
-  logic                                mshr_err_proto;
+  logic                                                         inst_valid;
+  gl_install_t                                                  inst;
+  logic                                                         inst_stop;
+  logic                                                         inst_done;
+  gl_inst_kind_e                                                inst_done_kind;
+  logic             [       MshrW-1:0]                          inst_done_index;
+  logic             [       NumFb-1:0]                          fb_valid;
+  logic             [       NumFb-1:0][   LineW-1:0]            fb_line;
+  gl_moesi_e        [       NumFb-1:0]                          fb_state;
+  logic             [       NumFb-1:0][LineBits-1:0]            fb_data;
+  logic                                                         fb_snoop;
+  logic             [       MshrW-1:0]                          fb_snoop_index;
+  gl_moesi_e                                                    fb_snoop_state;
+  logic             [     NumMshr-1:0]                          mshr_valid;
+  logic             [     NumMshr-1:0][   LineW-1:0]            mshr_line;
+  logic             [     NumMshr-1:0]                          mshr_upgrade;
+  logic                                                         upg_convert;
+  logic             [       MshrW-1:0]                          upg_convert_index;
+  logic             [       NumVb-1:0]                          vb_valid;
+  logic             [       NumVb-1:0][   LineW-1:0]            vb_line;
+  logic                                                         vb_busy;
+  logic             [       NumSt-1:0]                          st_wake;
+  logic             [       NumSt-1:0]                          st_wake_err;
+  logic                                                         amo_wake;
+  logic                                                         amo_wake_err;
+  logic                                                         mshr_busy;
+  logic                                                         err_fill;
+  logic             [       LineW-1:0]                          err_fill_line;
+  logic                                                         mshr_err_proto;
 
   // FABRIC PORT WIRES
-  logic             link_up;
-  logic             fab_err_proto;
-  logic             mshr_req_valid;
-  gl_req_flit_t     mshr_req;
-  logic             mshr_req_stop;
-  logic             mshr_ack_valid;
-  gl_rsp_out_flit_t mshr_ack;
-  logic             mshr_ack_stop;
-  logic             mshr_comp_valid;
-  gl_rsp_in_flit_t  mshr_comp;
-  logic             mshr_comp_stop;
-  logic             mshr_dat_valid;
-  gl_dat_in_flit_t  mshr_dat;
-  logic             mshr_dat_stop;
-  logic             coh_req_valid;
-  gl_req_flit_t     coh_req;
-  logic             coh_req_stop;
-  logic [CohReqCountW-1:0] coh_req_count;
-  logic             coh_rsp_valid;
-  gl_rsp_out_flit_t coh_rsp;
-  logic             coh_rsp_stop;
-  logic             coh_dat_valid;
-  gl_dat_out_flit_t coh_dat;
-  logic             coh_dat_stop;
-  logic             coh_snp_valid;
-  gl_snp_flit_t     coh_snp;
-  logic             coh_snp_stop;
-  logic             coh_wb_valid;
-  gl_rsp_in_flit_t  coh_wb;
-  logic             coh_wb_stop;
+  logic                                                         link_up;
+  logic                                                         fab_err_proto;
+  logic                                                         mshr_req_valid;
+  gl_req_flit_t                                                 mshr_req;
+  logic                                                         mshr_req_stop;
+  logic                                                         mshr_ack_valid;
+  gl_rsp_out_flit_t                                             mshr_ack;
+  logic                                                         mshr_ack_stop;
+  logic                                                         mshr_comp_valid;
+  gl_rsp_in_flit_t                                              mshr_comp;
+  logic                                                         mshr_comp_stop;
+  logic                                                         mshr_dat_valid;
+  gl_dat_in_flit_t                                              mshr_dat;
+  logic                                                         mshr_dat_stop;
+  logic                                                         coh_req_valid;
+  gl_req_flit_t                                                 coh_req;
+  logic                                                         coh_req_stop;
+  logic             [CohReqCountW-1:0]                          coh_req_count;
+  logic                                                         coh_rsp_valid;
+  gl_rsp_out_flit_t                                             coh_rsp;
+  logic                                                         coh_rsp_stop;
+  logic                                                         coh_dat_valid;
+  gl_dat_out_flit_t                                             coh_dat;
+  logic                                                         coh_dat_stop;
+  logic                                                         coh_snp_valid;
+  gl_snp_flit_t                                                 coh_snp;
+  logic                                                         coh_snp_stop;
+  logic                                                         coh_wb_valid;
+  gl_rsp_in_flit_t                                              coh_wb;
+  logic                                                         coh_wb_stop;
 
   // STATE PIPE WIRES
-  logic                notice_mark;
-  logic [NumPipes-1:0] notice_clear;
-  logic                fill_notice_mark;
-  logic                fill_notice_hold;
-  logic [NumPipes-1:0] pipe_notice_clear;
-  logic                snp_wait;
-  logic                coh_err_proto;
+  logic                                                         notice_mark;
+  logic             [    NumPipes-1:0]                          notice_clear;
+  logic                                                         fill_notice_mark;
+  logic                                                         fill_notice_hold;
+  logic             [    NumPipes-1:0]                          pipe_notice_clear;
+  logic                                                         snp_wait;
+  logic                                                         coh_err_proto;
 
 
   // REGISTER FILE WIRES
-  logic                             wp_enable;
-  logic [4:0]                       lr_hold;
-  logic                             flush_start;
-  logic                             err_proto;
+  logic                                                         wp_enable;
+  logic             [             4:0]                          lr_hold;
+  logic                                                         flush_start;
+  logic                                                         err_proto;
 
   // STORE PATH WIRES
-  logic [NumPipes-1:0][  PaW-1:3]   fwd_wpa;
-  logic [NumPipes-1:0][      7:0]   fwd_mask;
-  logic [NumPipes-1:0][WordW-1:0]   fwd_data;
-  logic                             st_op_valid;
-  gl_st_op_t                        st_op;
-  logic                             st_op_stop;
-  logic                             st_res_valid;
-  gl_st_res_t                       st_res;
-  logic                             perm_valid;
-  gl_miss_req_t                     perm_req;
-  gl_miss_res_e                     perm_res;
-  logic [NumStLocks-1:0]            st_lock_valid;
-  logic [NumStLocks-1:0][LineW-1:0] st_lock_line;
-  logic [NumStLocks-1:0][ WayW-1:0] st_lock_way;
-  logic [NumLocks-1:0]              lock_valid;
-  logic [NumLocks-1:0][LineW-1:0]   lock_line;
-  logic [NumLocks-1:0][ WayW-1:0]   lock_way;
-  logic                             st_bank_req;
-  logic                             st_bank_write;
-  logic [RowW-1:0]                  st_bank_row;
-  logic [NumBanks-1:0]              st_bank_sel;
-  logic [NumBanks-1:0][WordW-1:0]   st_bank_wdata;
-  logic                             st_bank_urgent;
-  logic                             st_bank_gnt;
-  logic [NumBanks-1:0][WordW-1:0]   st_bank_rdata;
-  logic                             err_lost;
-  logic [LineW-1:0]                 err_lost_line;
-  logic                             err_misaligned;
-  logic [PaW-1:3]                   err_misaligned_wpa;
-  logic [NumFb-1:0][UtagW-1:0]      fb_utag;
+  logic             [    NumPipes-1:0][     PaW-1:3]            fwd_wpa;
+  logic             [    NumPipes-1:0][         7:0]            fwd_mask;
+  logic             [    NumPipes-1:0][   WordW-1:0]            fwd_data;
+  logic                                                         st_op_valid;
+  gl_st_op_t                                                    st_op;
+  logic                                                         st_op_stop;
+  logic                                                         st_res_valid;
+  gl_st_res_t                                                   st_res;
+  logic                                                         perm_valid;
+  gl_miss_req_t                                                 perm_req;
+  gl_miss_res_e                                                 perm_res;
+  logic             [  NumStLocks-1:0]                          st_lock_valid;
+  logic             [  NumStLocks-1:0][   LineW-1:0]            st_lock_line;
+  logic             [  NumStLocks-1:0][    WayW-1:0]            st_lock_way;
+  logic             [    NumLocks-1:0]                          lock_valid;
+  logic             [    NumLocks-1:0][   LineW-1:0]            lock_line;
+  logic             [    NumLocks-1:0][    WayW-1:0]            lock_way;
+  logic                                                         st_bank_req;
+  logic                                                         st_bank_write;
+  logic             [        RowW-1:0]                          st_bank_row;
+  logic             [    NumBanks-1:0]                          st_bank_sel;
+  logic             [    NumBanks-1:0][   WordW-1:0]            st_bank_wdata;
+  logic                                                         st_bank_urgent;
+  logic                                                         st_bank_gnt;
+  logic             [    NumBanks-1:0][   WordW-1:0]            st_bank_rdata;
+  logic                                                         err_lost;
+  logic             [       LineW-1:0]                          err_lost_line;
+  logic                                                         err_misaligned;
+  logic             [         PaW-1:3]                          err_misaligned_wpa;
+  logic             [       NumFb-1:0][   UtagW-1:0]            fb_utag;
 
-  // UNITS NOT YET BUILT
-  // The atomic unit is not in this release: its channels stay stopped and its
-  // line locks stay free.
-  logic                             amo_bank_gnt;
-  logic [WordW-1:0]                 amo_bank_rdata;
-
-  assign amo_req_stop_o  = 1'b1;
-  assign amo_rsp_valid_o = 1'b0;
-  assign amo_rsp_o       = '0;
-
-  logic unused_inputs;
-  assign unused_inputs = ^{amo_req_valid_i, amo_req_i, amo_rsp_stop_i, amo_bank_gnt,
-                           amo_bank_rdata, amo_wake, amo_wake_err, mshr_busy, vb_busy,
-                           lr_hold, flush_start, snp_wait};
+  // ATOMIC UNIT WIRES
+  logic                                                         amo_bank_req;
+  logic             [       BankW-1:0]                          amo_bank;
+  gl_bank_req_t                                                 amo_bank_access;
+  logic                                                         amo_bank_gnt;
+  logic             [       WordW-1:0]                          amo_bank_rdata;
+  logic                                                         amo_op_valid;
+  gl_amo_op_t                                                   amo_op;
+  logic                                                         amo_op_stop;
+  logic                                                         amo_res_valid;
+  gl_amo_res_t                                                  amo_res;
+  logic                                                         amo_wb_done;
+  logic                                                         touch_valid;
+  logic             [       LineW-1:0]                          touch_line;
+  logic             [ NumAmoLocks-1:0]                          amo_lock_valid;
+  logic             [ NumAmoLocks-1:0][   LineW-1:0]            amo_lock_line;
+  logic             [ NumAmoLocks-1:0][    WayW-1:0]            amo_lock_way;
+  logic                                                         flush_busy;
+  logic                                                         st_hold;
+  logic                                                         ld_hold;
+  logic             [    NumPipes-1:0]                          ld_idle;
 
   // REGISTERS
   assign err_proto = mshr_err_proto | fab_err_proto | coh_err_proto;
@@ -314,7 +321,7 @@ module gl_l1d
     .wp_enable_o         (wp_enable),
     .lr_hold_o           (lr_hold),
     .flush_start_o       (flush_start),
-    .flush_busy_i        (1'b0),
+    .flush_busy_i        (flush_busy),
     .sb_empty_i          (sb_empty_o),
     .link_up_i           (link_up),
     .err_proto_i         (err_proto),
@@ -336,7 +343,7 @@ module gl_l1d
     .st_valid_i          (st_valid_i),
     .st_i                (st_i),
     .st_stop_o           (st_stop_o),
-    .hold_i              (1'b0),
+    .hold_i              (st_hold),
     .fwd_wpa_i           (fwd_wpa),
     .fwd_mask_o          (fwd_mask),
     .fwd_data_o          (fwd_data),
@@ -366,9 +373,60 @@ module gl_l1d
   );
 
   // the store buffer's locks first, the atomic unit's after them
-  assign lock_valid = {{NumAmoLocks{1'b0}}, st_lock_valid};
-  assign lock_line  = {{NumAmoLocks{{LineW{1'b0}}}}, st_lock_line};
-  assign lock_way   = {{NumAmoLocks{{WayW{1'b0}}}}, st_lock_way};
+  assign lock_valid = {amo_lock_valid, st_lock_valid};
+  assign lock_line  = {amo_lock_line, st_lock_line};
+  assign lock_way   = {amo_lock_way, st_lock_way};
+
+  // ATOMIC UNIT
+  logic coh_dat_fire;
+
+  assign coh_dat_fire = coh_dat_valid & ~coh_dat_stop;
+
+  gl_amo #(
+    .Cfg      (Cfg),
+    .amo_req_t(amo_req_t),
+    .amo_rsp_t(amo_rsp_t)
+  ) u_amo (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .amo_req_valid_i(amo_req_valid_i),
+    .amo_req_i      (amo_req_i),
+    .amo_req_stop_o (amo_req_stop_o),
+    .amo_rsp_valid_o(amo_rsp_valid_o),
+    .amo_rsp_o      (amo_rsp_o),
+    .amo_rsp_stop_i (amo_rsp_stop_i),
+    .lr_hold_i      (lr_hold),
+    .flush_start_i  (flush_start),
+    .flush_busy_o   (flush_busy),
+    .st_hold_o      (st_hold),
+    .st_empty_i     (sb_empty_o),
+    .ld_hold_o      (ld_hold),
+    .ld_idle_i      (ld_idle),
+    .mshr_busy_i    (mshr_busy),
+    .vb_busy_i      (vb_busy),
+    .op_valid_o     (amo_op_valid),
+    .op_o           (amo_op),
+    .op_stop_i      (amo_op_stop),
+    .res_valid_i    (amo_res_valid),
+    .res_i          (amo_res),
+    .wb_done_i      (amo_wb_done),
+    .dat_held_i     (coh_dat_valid),
+    .dat_push_i     (coh_dat_fire),
+    .dat_sent_i     (dat_out_valid_o),
+    .touch_valid_i  (touch_valid),
+    .touch_line_i   (touch_line),
+    .snp_wait_i     (snp_wait),
+    .wake_i         (amo_wake),
+    .wake_err_i     (amo_wake_err),
+    .lock_valid_o   (amo_lock_valid),
+    .lock_line_o    (amo_lock_line),
+    .lock_way_o     (amo_lock_way),
+    .bank_req_o     (amo_bank_req),
+    .bank_o         (amo_bank),
+    .bank_access_o  (amo_bank_access),
+    .bank_gnt_i     (amo_bank_gnt),
+    .bank_rdata_i   (amo_bank_rdata)
+  );
 
   // LOAD PIPES
   for (genvar p = 0; p < NumPipes; p++) begin : g_pipe
@@ -394,6 +452,8 @@ module gl_l1d
       .ld_kill_valid_i  (ld_kill_valid_i),
       .ld_kill_i        (ld_kill_i),
       .wp_enable_i      (wp_enable),
+      .hold_i           (ld_hold),
+      .idle_o           (ld_idle[p]),
       .tag_rd_o         (tag_rd[p]),
       .tag_rd_set_o     (tag_rd_set[p]),
       .tag_rd_gnt_i     (tag_rd_gnt[p]),
@@ -505,9 +565,9 @@ module gl_l1d
     .st_urgent_i(st_bank_urgent),
     .st_gnt_o   (st_bank_gnt),
     .st_rdata_o (st_bank_rdata),
-    .amo_req_i  (1'b0),
-    .amo_bank_i ('0),
-    .amo_i      ('0),
+    .amo_req_i  (amo_bank_req),
+    .amo_bank_i (amo_bank),
+    .amo_i      (amo_bank_access),
     .amo_gnt_o  (amo_bank_gnt),
     .amo_rdata_o(amo_bank_rdata),
     .coh_req_i  (coh_bank_req),
@@ -616,6 +676,14 @@ module gl_l1d
     .st_op_stop_o       (st_op_stop),
     .st_res_valid_o     (st_res_valid),
     .st_res_o           (st_res),
+    .amo_op_valid_i     (amo_op_valid),
+    .amo_op_i           (amo_op),
+    .amo_op_stop_o      (amo_op_stop),
+    .amo_res_valid_o    (amo_res_valid),
+    .amo_res_o          (amo_res),
+    .amo_wb_done_o      (amo_wb_done),
+    .touch_valid_o      (touch_valid),
+    .touch_line_o       (touch_line),
     .perm_valid_o       (perm_valid),
     .perm_req_o         (perm_req),
     .perm_res_i         (perm_res),

@@ -7,6 +7,9 @@ rtl/gl_credit_tx.sv
 rtl/gl_credit_rx.sv
 rtl/gl_ram_1p.sv
 rtl/gl_amo_regs.sv
+rtl/gl_amo_alu.sv
+rtl/gl_amo_flush.sv
+rtl/gl_amo.sv
 rtl/gl_coh_pkg.sv
 rtl/gl_coh.sv
 rtl/gl_coh_admit.sv
@@ -16,6 +19,8 @@ rtl/gl_coh_lookup.sv
 rtl/gl_coh_notice.sv
 rtl/gl_coh_track.sv
 rtl/gl_coh_write.sv
+rtl/gl_coh_maint.sv
+rtl/gl_coh_result.sv
 rtl/gl_data_arr.sv
 rtl/gl_fab.sv
 rtl/gl_fab_bypass.sv

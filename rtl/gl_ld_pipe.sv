@@ -28,6 +28,10 @@ module gl_ld_pipe
   input  ld_kill_t ld_kill_i,
   input  logic     wp_enable_i,
 
+  // FLUSH-ALL
+  input  logic hold_i,  // take no new request
+  output logic idle_o,  // no load in a stage or in the response buffer
+
   // TAG ARRAY
   output logic                               tag_rd_o,
   output logic      [   SetW-1:0]            tag_rd_set_o,
@@ -124,15 +128,28 @@ module gl_ld_pipe
   logic    pa_valid;
   ld_pa_t  pa_head;
   logic    pa_pop;
+  logic    hold_q;
+  logic    req_eb_stop;
+
+  // The hold is registered here so that the stop output stays a register's.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_i;
+    end
+  end
+
+  assign ld_req_stop_o = req_eb_stop | hold_q;
 
   gl_eb #(
     .T(ld_req_t)
   ) u_req_eb (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .valid_i(ld_req_valid_i),
+    .valid_i(ld_req_valid_i & ~hold_q),
     .data_i (ld_req_i),
-    .stop_o (ld_req_stop_o),
+    .stop_o (req_eb_stop),
     .valid_o(s1_valid),
     .data_o (s1_req),
     .stop_i (!s1_go)
@@ -498,6 +515,7 @@ module gl_ld_pipe
   // RESPONSE BUFFER
 
   logic rsp_marked;
+  logic rsp_empty;
 
   gl_ld_pipe_rsp #(
     .ld_rsp_t (ld_rsp_t),
@@ -523,8 +541,12 @@ module gl_ld_pipe
     .marked_o       (rsp_marked),
     .ld_rsp_valid_o (ld_rsp_valid_o),
     .ld_rsp_o       (ld_rsp_o),
-    .ld_rsp_stop_i  (ld_rsp_stop_i)
+    .ld_rsp_stop_i  (ld_rsp_stop_i),
+    .empty_o        (rsp_empty)
   );
+
+  // IDLE
+  assign idle_o = ~buf_valid_q[0] & ~s2_valid_q & ~s3_valid_q & rsp_empty;
 
   // Loads in S2 and S3 may hold data read before the mark as well.
   assign notice_clear_o = ~notice_mark_i & ~rsp_marked & ~(s2_valid_q & s2_live_q & s2_mark_q) &

@@ -10,7 +10,7 @@ module gl_ld_pipe_rsp
   input logic rst_ni,
 
   // PIPE RESULTS, S3 OLDER THAN S2
-  input  logic    s3_busy_i,  // S3 holds a load with a reserved entry
+  input  logic    s3_busy_i,   // S3 holds a load with a reserved entry
   input  logic    s3_valid_i,
   input  ld_rsp_t s3_rsp_i,
   input  logic    s3_mark_i,
@@ -33,7 +33,8 @@ module gl_ld_pipe_rsp
   // CORE
   output logic    ld_rsp_valid_o,
   output ld_rsp_t ld_rsp_o,
-  input  logic    ld_rsp_stop_i
+  input  logic    ld_rsp_stop_i,
+  output logic    empty_o
 );
 
   localparam int unsigned CountW = unsigned'($clog2(Depth + 1));
@@ -177,6 +178,8 @@ module gl_ld_pipe_rsp
   end
 
   assign marked_o = |(ent_valid & ent_live_q & ent_mark_q);
+
+  assign empty_o  = count_q == '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -2,44 +2,44 @@
 package gl_pkg;
 
   // ADDRESS AND LINE GEOMETRY
-  localparam int unsigned PaW        = 56;
-  localparam int unsigned LineBytes  = 64;
-  localparam int unsigned OffW       = 6;              // byte offset in a line
-  localparam int unsigned NumSets    = 64;
-  localparam int unsigned SetW       = 6;
-  localparam int unsigned LineW      = PaW - OffW;     // PA[55:6]
-  localparam int unsigned TagW       = PaW - 12;       // PA[55:12]
-  localparam int unsigned PpnW       = PaW - 12;
-  localparam int unsigned VpnW       = 16;             // VA[27:12] for the micro-tag hash
-  localparam int unsigned UtagW      = 8;
-  localparam int unsigned NumBanks   = 8;
-  localparam int unsigned BankW      = 3;
-  localparam int unsigned WordW      = 64;
-  localparam int unsigned BeatW      = 256;
-  localparam int unsigned NumBeats   = 2;
-  localparam int unsigned LineBits   = LineBytes * 8;
+  localparam int unsigned PaW = 56;
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned OffW = 6;  // byte offset in a line
+  localparam int unsigned NumSets = 64;
+  localparam int unsigned SetW = 6;
+  localparam int unsigned LineW = PaW - OffW;  // PA[55:6]
+  localparam int unsigned TagW = PaW - 12;  // PA[55:12]
+  localparam int unsigned PpnW = PaW - 12;
+  localparam int unsigned VpnW = 16;  // VA[27:12] for the micro-tag hash
+  localparam int unsigned UtagW = 8;
+  localparam int unsigned NumBanks = 8;
+  localparam int unsigned BankW = 3;
+  localparam int unsigned WordW = 64;
+  localparam int unsigned BeatW = 256;
+  localparam int unsigned NumBeats = 2;
+  localparam int unsigned LineBits = LineBytes * 8;
 
   // WIDEST BUILD
-  localparam int unsigned MaxWays    = 16;
-  localparam int unsigned WayW       = 4;
+  localparam int unsigned MaxWays = 16;
+  localparam int unsigned WayW = 4;
   localparam int unsigned MaxLdPipes = 2;
-  localparam int unsigned MaxMshr    = 16;
-  localparam int unsigned MshrW      = 4;
-  localparam int unsigned MaxStBuf   = 16;
-  localparam int unsigned StBufW     = 4;
+  localparam int unsigned MaxMshr = 16;
+  localparam int unsigned MshrW = 4;
+  localparam int unsigned MaxStBuf = 16;
+  localparam int unsigned StBufW = 4;
 
   // IDS
-  localparam int unsigned LdIdW      = 7;              // LQ index plus wrap bit
-  localparam int unsigned AmoIdW     = 4;
-  localparam int unsigned TxnW       = 5;              // {victim, index} on REQ
-  localparam int unsigned SnpIdW     = 6;
-  localparam int unsigned RegAddrW   = 8;
-  localparam int unsigned RegW       = 64;
+  localparam int unsigned LdIdW = 7;  // LQ index plus wrap bit
+  localparam int unsigned AmoIdW = 4;
+  localparam int unsigned TxnW = 5;  // {victim, index} on REQ
+  localparam int unsigned SnpIdW = 6;
+  localparam int unsigned RegAddrW = 8;
+  localparam int unsigned RegW = 64;
 
   // FABRIC PORT QUEUES
   // The state pipe reserves REQ slots against the fabric port's queue of
   // Evicts and writebacks, so both units take its depth from here.
-  localparam int unsigned CohReqDepth  = 4;
+  localparam int unsigned CohReqDepth = 4;
   localparam int unsigned CohReqCountW = $clog2(CohReqDepth + 1);
 
   // CONFIGURATION
@@ -47,48 +47,48 @@ package gl_pkg;
     int unsigned NumWays;
     int unsigned NumLdPipes;
     int unsigned NumMshr;
-    int unsigned NumTargets;      // per MSHR
-    int unsigned NumPendMiss;     // pending-miss queue entries
+    int unsigned NumTargets;     // per MSHR
+    int unsigned NumPendMiss;    // pending-miss queue entries
     int unsigned NumStBuf;
     int unsigned NumFillBuf;
     int unsigned NumVictBuf;
     int unsigned NumSnpDataBuf;
-    int unsigned NumNotice;       // eviction notice queue
-    int unsigned DatInDepth;      // DAT in receive entries, credits advertised
+    int unsigned NumNotice;      // eviction notice queue
+    int unsigned DatInDepth;     // DAT in receive entries, credits advertised
     int unsigned SnpInDepth;
     int unsigned RspInDepth;
   } gl_cfg_t;
 
   localparam gl_cfg_t GlCfgLarge = '{
-    NumWays:       16,
-    NumLdPipes:    2,
-    NumMshr:       16,
-    NumTargets:    8,
-    NumPendMiss:   4,
-    NumStBuf:      16,
-    NumFillBuf:    6,
-    NumVictBuf:    4,
-    NumSnpDataBuf: 2,
-    NumNotice:     8,
-    DatInDepth:    6,
-    SnpInDepth:    4,
-    RspInDepth:    4
+      NumWays: 16,
+      NumLdPipes: 2,
+      NumMshr: 16,
+      NumTargets: 8,
+      NumPendMiss: 4,
+      NumStBuf: 16,
+      NumFillBuf: 6,
+      NumVictBuf: 4,
+      NumSnpDataBuf: 2,
+      NumNotice: 8,
+      DatInDepth: 6,
+      SnpInDepth: 4,
+      RspInDepth: 4
   };
 
   localparam gl_cfg_t GlCfgSmall = '{
-    NumWays:       8,
-    NumLdPipes:    1,
-    NumMshr:       8,
-    NumTargets:    8,
-    NumPendMiss:   2,
-    NumStBuf:      8,
-    NumFillBuf:    2,
-    NumVictBuf:    2,
-    NumSnpDataBuf: 2,
-    NumNotice:     8,
-    DatInDepth:    6,
-    SnpInDepth:    4,
-    RspInDepth:    4
+      NumWays: 8,
+      NumLdPipes: 1,
+      NumMshr: 8,
+      NumTargets: 8,
+      NumPendMiss: 2,
+      NumStBuf: 8,
+      NumFillBuf: 2,
+      NumVictBuf: 2,
+      NumSnpDataBuf: 2,
+      NumNotice: 8,
+      DatInDepth: 6,
+      SnpInDepth: 4,
+      RspInDepth: 4
   };
 
   // LINE STATE
@@ -116,15 +116,15 @@ package gl_pkg;
 
   typedef struct packed {
     logic [LdIdW-1:0] id;
-    logic [11:0]      va;         // VA[11:0], set index and offset
-    logic [VpnW-1:0]  vpn;        // VA[27:12], micro-tag hash only
+    logic [11:0]      va;    // VA[11:0], set index and offset
+    logic [VpnW-1:0]  vpn;   // VA[27:12], micro-tag hash only
     gl_size_e         size;
     logic             sign;
   } gl_ld_req_t;
 
   typedef struct packed {
-    logic            cancel;      // TLB miss or fault
-    logic [PpnW-1:0] ppn;         // PA[55:12]
+    logic            cancel;  // TLB miss or fault
+    logic [PpnW-1:0] ppn;     // PA[55:12]
   } gl_ld_pa_t;
 
   typedef struct packed {
@@ -135,13 +135,13 @@ package gl_pkg;
 
   typedef struct packed {
     logic [LdIdW-1:0] id;
-    logic             younger;    // and every younger load
+    logic             younger;  // and every younger load
   } gl_ld_kill_t;
 
   typedef struct packed {
-    logic [PaW-1:3]   wpa;        // PA[55:3]
+    logic [PaW-1:3]   wpa;   // PA[55:3]
     logic [7:0]       mask;
-    logic [WordW-1:0] data;       // in byte lanes of the word
+    logic [WordW-1:0] data;  // in byte lanes of the word
   } gl_st_req_t;
 
   typedef enum logic [3:0] {
@@ -164,7 +164,7 @@ package gl_pkg;
   typedef struct packed {
     logic [AmoIdW-1:0] id;
     gl_amo_op_e        op;
-    logic              dword;     // 1 for D, 0 for W
+    logic              dword;  // 1 for D, 0 for W
     logic [PaW-1:0]    pa;
     logic [WordW-1:0]  data;
   } gl_amo_req_t;
@@ -245,9 +245,9 @@ package gl_pkg;
 
   typedef struct packed {
     gl_rsp_out_op_e    op;
-    logic [SnpIdW-1:0] id;        // snoop id, or txn for CompAck
-    gl_moesi_e         state;     // final state of SnpResp: I, S or O
-    logic              data;      // SnpData follows
+    logic [SnpIdW-1:0] id;     // snoop id, or txn for CompAck
+    gl_moesi_e         state;  // final state of SnpResp: I, S or O
+    logic              data;   // SnpData follows
   } gl_rsp_out_flit_t;
 
   typedef struct packed {
@@ -257,14 +257,14 @@ package gl_pkg;
 
   typedef struct packed {
     gl_dat_out_op_e    op;
-    logic [SnpIdW-1:0] id;        // txn for WbData, snoop id for SnpData
+    logic [SnpIdW-1:0] id;    // txn for WbData, snoop id for SnpData
     logic              beat;
     logic [BeatW-1:0]  data;
   } gl_dat_out_flit_t;
 
   typedef struct packed {
     logic [TxnW-1:0]  txn;
-    gl_moesi_e        grant;      // S, E or M
+    gl_moesi_e        grant;  // S, E or M
     logic             beat;
     logic             error;
     logic [BeatW-1:0] data;
@@ -281,7 +281,7 @@ package gl_pkg;
   typedef struct packed {
     gl_tgt_kind_e     kind;
     logic             pipe;
-    logic [LdIdW-1:0] id;         // LQ id, or store buffer entry
+    logic [LdIdW-1:0] id;      // LQ id, or store buffer entry
     logic [OffW-1:0]  offset;
     gl_size_e         size;
     logic             sign;
@@ -289,9 +289,9 @@ package gl_pkg;
 
   typedef struct packed {
     logic [LineW-1:0] line;
-    logic             unique_req; // needs M: ReadUnique, or Upgrade from S or O
-    logic             upgrade;    // line held in S or O
-    logic [UtagW-1:0] utag;       // micro-tag of the first target, written at install
+    logic             unique_req;  // needs M: ReadUnique, or Upgrade from S or O
+    logic             upgrade;     // line held in S or O
+    logic [UtagW-1:0] utag;        // micro-tag of the first target, written at install
     gl_tgt_t          tgt;
   } gl_miss_req_t;
 
@@ -305,7 +305,7 @@ package gl_pkg;
   // answer to one load target from the fill path
   typedef struct packed {
     logic [LdIdW-1:0] id;
-    logic [WordW-1:0] word;       // the 8-byte word holding the load
+    logic [WordW-1:0] word;    // the 8-byte word holding the load
     logic [2:0]       offset;
     gl_size_e         size;
     logic             sign;
@@ -320,7 +320,7 @@ package gl_pkg;
   // fill buffer line or granted upgrade waiting for the state pipe
   typedef struct packed {
     gl_inst_kind_e    kind;
-    logic [MshrW-1:0] index;      // fill buffer entry, or MSHR for an upgrade
+    logic [MshrW-1:0] index;  // fill buffer entry, or MSHR for an upgrade
     logic [LineW-1:0] line;
     gl_moesi_e        grant;
   } gl_install_t;
@@ -328,9 +328,9 @@ package gl_pkg;
   // LINE LOCKS
   // The store buffer and the atomic unit each present two locked or held lines
   // to the state pipe.
-  localparam int unsigned NumStLocks  = 2;
+  localparam int unsigned NumStLocks = 2;
   localparam int unsigned NumAmoLocks = 2;
-  localparam int unsigned NumLocks    = NumStLocks + NumAmoLocks;
+  localparam int unsigned NumLocks = NumStLocks + NumAmoLocks;
 
   // store buffer entry asking the state pipe for write permission
   typedef struct packed {
@@ -339,22 +339,55 @@ package gl_pkg;
   } gl_st_op_t;
 
   typedef enum logic [1:0] {
-    StGrant = 2'd0,               // line in M and locked for the entry's write
-    StWait  = 2'd1,               // target of an MSHR, woken by its fill or grant
-    StRetry = 2'd2                // ask again later
+    StGrant = 2'd0,  // line in M and locked for the entry's write
+    StWait  = 2'd1,  // target of an MSHR, woken by its fill or grant
+    StRetry = 2'd2   // ask again later
   } gl_st_res_kind_e;
 
   typedef struct packed {
     gl_st_res_kind_e   kind;
     logic [StBufW-1:0] entry;
-    logic [WayW-1:0]   way;       // granted way
+    logic [WayW-1:0]   way;    // granted way
   } gl_st_res_t;
+
+  // ATOMIC UNIT AND STATE PIPE
+  // The atomic unit has one operation open at a time. LR, SC and AMOs ask for
+  // the line in E or M, CBOs act on the line by address, and the flush walker
+  // names one way of one set.
+  typedef enum logic [1:0] {
+    AmoOpUnique = 2'd0,  // LR, SC or AMO: line in E or M, locked when granted
+    AmoOpClean  = 2'd1,  // CBO clean
+    AmoOpFlush  = 2'd2,  // CBO flush or inval
+    AmoOpWalk   = 2'd3   // flush-all: one way of one set
+  } gl_amo_op_kind_e;
+
+  typedef struct packed {
+    gl_amo_op_kind_e  kind;
+    logic             write;  // SC or AMO: T2 writes M
+    logic             sc;     // SC of a set reservation, admitted while a snoop waits
+    logic [LineW-1:0] line;   // only line[SetW-1:0], the set, for a walk
+    logic [WayW-1:0]  way;    // walk only
+  } gl_amo_op_t;
+
+  typedef enum logic [2:0] {
+    AmoResGrant = 3'd0,  // line in E or M, locked for the unit's access
+    AmoResWait  = 3'd1,  // target of an MSHR, woken by its fill or grant
+    AmoResRetry = 3'd2,  // ask again later
+    AmoResDone  = 3'd3,  // CBO or walk step done, an Evict if any is queued
+    AmoResWb    = 3'd4,  // writeback queued, done at the writeback's end
+    AmoResFail  = 3'd5   // SC: line not in E or M, nothing written
+  } gl_amo_res_kind_e;
+
+  typedef struct packed {
+    gl_amo_res_kind_e kind;
+    logic [WayW-1:0]  way;   // granted way
+  } gl_amo_res_t;
 
   // one bank access; row is {set, way}
   typedef struct packed {
-    logic               write;
+    logic                 write;
     logic [SetW+WayW-1:0] row;
-    logic [WordW-1:0]   wdata;
+    logic [WordW-1:0]     wdata;
   } gl_bank_req_t;
 
   // HELPERS
@@ -400,7 +433,8 @@ package gl_pkg;
   function automatic logic st_mask_aligned(logic [7:0] mask);
     case (mask)
       8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80,
-      8'h03, 8'h0c, 8'h30, 8'hc0, 8'h0f, 8'hf0, 8'hff: return 1'b1;
+      8'h03, 8'h0c, 8'h30, 8'hc0, 8'h0f, 8'hf0, 8'hff:
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction

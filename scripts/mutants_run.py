@@ -192,7 +192,9 @@ def prove_equivalent(source, work, row, depth=10):
     prepare(source, folder / "gate")
     apply_mutant(folder / "gate", row)
     match = re.search(r"^module\s+(\w+)", (source / row["file"]).read_text(), re.MULTILINE)
-    names = ["rtl/gl_pkg.sv", *CELLS, "rtl/gl_rr_arb.sv", "rtl/gl_prio_arb.sv"]
+    # The RAM wrapper names the macros in a branch that simulation never takes.
+    names = ["rtl/gl_pkg.sv", *CELLS, "rtl/gl_rr_arb.sv", "rtl/gl_prio_arb.sv",
+             "rtl/gl_ram_1p.sv", "syn/gl_fakeram_bb.sv"]
     names += [str(path.relative_to(ROOT)) for path in unit_files(row["unit"])]
     names = list(dict.fromkeys(names))
     config = EQY_CONFIG.format(gold=" ".join(str(source / name) for name in names),

@@ -316,8 +316,8 @@ module gl_st_buf_tb;
     longint           due;
   } exp_lost_t;
 
-  exp_mis_t    exp_mis                                                         [$];
-  exp_lost_t   exp_lost                                                        [$];
+  exp_mis_t    exp_mis                                                              [$];
+  exp_lost_t   exp_lost                                                             [$];
   bit          hold_prev;
   bit          op_waiting;  // op presented and stopped in the cycle before
   gl_st_op_t   op_prev;
