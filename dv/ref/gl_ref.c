@@ -45,12 +45,26 @@ typedef struct {
 #define ST_DROPPED (-2)
 #define NOT_YET UINT64_MAX
 
+// An atomic that writes (an AMO or an SC) sits in the same list at its request's place. Until
+// its response it is open: an AMO computes its word from the bytes before it, an SC writes its
+// operand, and both may still be missing from data that left the cache. The response turns it
+// into a plain store of the value it wrote, or drops it.
+enum { KIND_STORE = 0, KIND_AMO, KIND_SC };
+
 typedef struct {
   uint64_t transfer;  // NOT_YET while the core still offers it
   int word;
   uint8_t mask;
   uint8_t data[8];
   int consumed;  // version that holds it, or ST_PENDING or ST_DROPPED
+  int kind;
+  int atomic;  // written by an atomic, never in the store buffer
+  int op;
+  int width;  // bytes, 4 or 8
+  int lane;  // first byte in the word
+  uint64_t operand;
+  uint64_t visible;  // response cycle of an atomic, NOT_YET before it
+  uint64_t old_seen;  // old word of an AMO in the data that first showed it
 } store_t;
 
 typedef struct {
@@ -151,6 +165,8 @@ static uint64_t extract(const uint8_t *bytes, int offset, int size, int sign) {
   return value;
 }
 
+static void atomics_init(void);
+
 // ENTRY POINTS
 void gl_ref_init(int agents, int verbosity) {
   num_agents = agents;
@@ -163,6 +179,7 @@ void gl_ref_init(int agents, int verbosity) {
   memset(opens, 0, sizeof(opens));
   errors = 0;
   performed_before = 0;
+  atomics_init();
 }
 
 // a new value of the line in its coherence order
@@ -220,7 +237,66 @@ void gl_ref_error_fill(int64_t line, int64_t cycle) {
 }
 
 // CORE STORES
+static uint64_t get_bytes(const uint8_t *bytes, int count) {
+  uint64_t value = 0;
+  for (int i = 0; i < count; i++) value |= (uint64_t)bytes[i] << (8 * i);
+  return value;
+}
+
+static void put_bytes(uint8_t *bytes, int count, uint64_t value) {
+  for (int i = 0; i < count; i++) bytes[i] = (uint8_t)(value >> (8 * i));
+}
+
+// ATOMIC OPERATIONS, as gl_amo_op_e
+enum {
+  AMO_LR = 0,
+  AMO_SC,
+  AMO_SWAP,
+  AMO_ADD,
+  AMO_AND,
+  AMO_OR,
+  AMO_XOR,
+  AMO_MIN,
+  AMO_MAX,
+  AMO_MINU,
+  AMO_MAXU,
+  AMO_CBO_CLEAN,
+  AMO_CBO_INVAL,
+  AMO_CBO_FLUSH
+};
+
+static uint64_t amo_compute(int op, int width, uint64_t old, uint64_t operand) {
+  uint64_t mask = width == 8 ? ~0ull : 0xffffffffull;
+  int64_t old_signed, operand_signed;
+  uint64_t result;
+  old &= mask;
+  operand &= mask;
+  old_signed = width == 8 ? (int64_t)old : (int64_t)(int32_t)(uint32_t)old;
+  operand_signed = width == 8 ? (int64_t)operand : (int64_t)(int32_t)(uint32_t)operand;
+  switch (op) {
+    case AMO_SWAP: result = operand; break;
+    case AMO_ADD: result = old + operand; break;
+    case AMO_AND: result = old & operand; break;
+    case AMO_OR: result = old | operand; break;
+    case AMO_XOR: result = old ^ operand; break;
+    case AMO_MIN: result = old_signed < operand_signed ? old : operand; break;
+    case AMO_MAX: result = old_signed > operand_signed ? old : operand; break;
+    case AMO_MINU: result = old < operand ? old : operand; break;
+    case AMO_MAXU: result = old > operand ? old : operand; break;
+    default: result = operand; break;
+  }
+  return result & mask;
+}
+
 static void apply_store(uint8_t *bytes, const store_t *store) {
+  if (store->kind != KIND_STORE) {
+    uint8_t *at = bytes + store->word * 8 + store->lane;
+    uint64_t value = store->operand;
+    if (store->kind == KIND_AMO)
+      value = amo_compute(store->op, store->width, get_bytes(at, store->width), store->operand);
+    put_bytes(at, store->width, value);
+    return;
+  }
   for (int b = 0; b < 8; b++)
     if ((store->mask >> b) & 1) bytes[store->word * 8 + b] = store->data[b];
 }
@@ -252,6 +328,9 @@ int gl_ref_st_offer(int64_t line, int word, int mask, int64_t data) {
   store->mask = (uint8_t)mask;
   for (int b = 0; b < 8; b++) store->data[b] = (uint8_t)((uint64_t)data >> (8 * b));
   store->consumed = ST_PENDING;
+  store->kind = KIND_STORE;
+  store->atomic = 0;
+  store->visible = NOT_YET;
   return entry->num_stores++;
 }
 
@@ -302,31 +381,109 @@ static void advance_live(line_t *entry) {
     entry->first_live++;
 }
 
+// ATOMIC IN FLIGHT
+// The core has one atomic open at a time. An AMO left out of data that left the cache while it
+// would not have changed the line is ambiguous until its response says which value it read.
+typedef struct {
+  int open;
+  int id;
+  int op;
+  int width;
+  int misaligned;
+  int bad_op;
+  uint64_t line;
+  int offset;
+  uint64_t req;
+  int index;  // its entry in the line's store list, -1 for none
+  int mark;  // stores of the line listed before it
+  int amb_valid;
+  int amb_version;
+  uint64_t amb_old;
+  int included_amb;  // shown in data that would also match without it
+  int sc_skipped;  // data left with later stores but without this SC
+} atomic_t;
+
+static atomic_t atom;
+
+static int open_atomic(const store_t *store) {
+  return store->atomic && store->kind != KIND_STORE && store_live(store);
+}
+
+// a store the data must show, performed as sb_empty_o or an atomic's response said
+static int store_must(const store_t *store, uint64_t sb_mark, uint64_t atomic_mark) {
+  if (store->atomic) return store->kind == KIND_STORE && store->visible < atomic_mark;
+  return store->transfer < sb_mark;
+}
+
 // Data that left the cache (SnpData or WbData). It must be the latest value with a prefix of the
 // transferred live stores applied, and that prefix must hold every store known to be performed.
-int gl_ref_cache_data(int64_t line, const svBitVecVal *data, int64_t cycle) {
+// An open atomic may be left out of the prefix. A WbData of a WriteClean may be older than the
+// line, so its performed stores are those of the WbGo's cycle.
+static int cache_data(int64_t line, const svBitVecVal *data, int64_t cycle, uint64_t sb_mark,
+                      uint64_t atomic_mark) {
   line_t *entry = find_line((uint64_t)line, 0);
   uint8_t seen[LINE_BYTES], candidate[LINE_BYTES];
   int live[MAX_VERSIONS * 4];
-  int num_live = 0, must = 0, match = -1;
+  int num_live = 0, must = 0, open_pos = -1;
+  int match_with = -1, with_after = -1, match_skip = -1, chosen = -1, include_open = 0;
+  uint64_t open_old = 0;
   uint64_t now = (uint64_t)cycle;
+  const uint8_t *latest;
   if (!entry || entry->num_versions == 0) {
     fail(cycle, "cache sent data of line %llx that has no value", (unsigned long long)line);
     return 1;
   }
   unpack_line(data, seen);
-  memcpy(candidate, entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data, LINE_BYTES);
+  latest = entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data;
   for (int i = entry->first_live; i < entry->num_stores && num_live < MAX_VERSIONS * 4; i++) {
     store_t *store = &entry->stores[i];
     if (!store_live(store) || store->transfer == NOT_YET || store->transfer >= now) continue;
+    if (open_atomic(store)) open_pos = num_live;
     live[num_live++] = i;
-    if (store->transfer < performed_before) must = num_live;
+    if (store_must(store, sb_mark, atomic_mark)) must = num_live;
   }
+
+  // every prefix, and with an open atomic every prefix that passes over it
+  memcpy(candidate, latest, LINE_BYTES);
   for (int k = 0; k <= num_live; k++) {
-    if (k > 0) apply_store(candidate, &entry->stores[live[k - 1]]);
-    if (match < 0 && !memcmp(candidate, seen, LINE_BYTES)) match = k;
+    if (k > 0) {
+      store_t *store = &entry->stores[live[k - 1]];
+      if (k - 1 == open_pos)
+        open_old = get_bytes(candidate + store->word * 8 + store->lane, store->width);
+      apply_store(candidate, store);
+    }
+    if (memcmp(candidate, seen, LINE_BYTES)) continue;
+    if (match_with < 0) match_with = k;
+    if (open_pos >= 0 && k > open_pos && with_after < 0) with_after = k;
   }
-  if (match < 0) {
+  if (open_pos >= 0) {
+    memcpy(candidate, latest, LINE_BYTES);
+    for (int k = 0; k <= num_live; k++) {
+      if (k > 0 && k - 1 != open_pos) apply_store(candidate, &entry->stores[live[k - 1]]);
+      if (k >= open_pos + 2 && match_skip < 0 && !memcmp(candidate, seen, LINE_BYTES))
+        match_skip = k;
+    }
+  }
+
+  if (match_with >= 0 && (open_pos < 0 || match_with <= open_pos)) {
+    chosen = match_with;
+  } else if (match_with >= 0) {
+    chosen = match_with;
+    include_open = 1;
+    if (match_skip >= 0) atom.included_amb = 1;
+  } else if (match_skip >= 0) {
+    store_t *open = &entry->stores[live[open_pos]];
+    chosen = match_skip;
+    if (open->kind == KIND_SC) {
+      atom.sc_skipped = 1;
+    } else {
+      fail(cycle,
+           "data of line %llx from the cache holds a store that transferred after an open AMO "
+           "but not the AMO",
+           (unsigned long long)line);
+    }
+  }
+  if (chosen < 0) {
     fail(cycle,
          "data of line %llx from the cache is the latest value with no prefix of its %d live "
          "stores applied",
@@ -335,23 +492,60 @@ int gl_ref_cache_data(int64_t line, const svBitVecVal *data, int64_t cycle) {
     gl_ref_version(line, data, cycle);
     return 1;
   }
-  if (match < must) {
-    store_t *store = &entry->stores[live[match]];
-    fail(cycle,
-         "data of line %llx from the cache lacks the store to word %d mask %02x transferred at "
-         "cycle %llu, although sb_empty_o was high after it (%d of %d stores seen)",
-         (unsigned long long)line, store->word, store->mask, (unsigned long long)store->transfer,
-         match, must);
+  // An answered atomic that changed nothing on this prefix (a MIN that kept the old value, say)
+  // is taken as shown, since it was performed before its response.
+  if (chosen >= 0) {
+    memcpy(candidate, latest, LINE_BYTES);
+    for (int k = 0; k < chosen; k++)
+      if (k != open_pos || include_open) apply_store(candidate, &entry->stores[live[k]]);
+    while (chosen < num_live && chosen != open_pos) {
+      store_t *next = &entry->stores[live[chosen]];
+      uint8_t extended[LINE_BYTES];
+      if (!next->atomic || next->kind != KIND_STORE) break;
+      memcpy(extended, candidate, LINE_BYTES);
+      apply_store(extended, next);
+      if (memcmp(extended, candidate, LINE_BYTES)) break;
+      chosen++;
+    }
+    if (open_pos >= 0 && !include_open && chosen == open_pos && with_after == open_pos + 1) {
+      atom.amb_valid = 1;
+      atom.amb_old = open_old;
+      atom.amb_version = -1;
+    }
   }
-  if (match > 0 || memcmp(seen, entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data,
-                          LINE_BYTES)) {
+  if (chosen < must) {
+    store_t *store = &entry->stores[live[chosen]];
+    fail(cycle,
+         "data of line %llx from the cache lacks the %s to word %d mask %02x transferred at "
+         "cycle %llu, although it was performed (%d of %d stores seen)",
+         (unsigned long long)line, store->atomic ? "atomic" : "store", store->word, store->mask,
+         (unsigned long long)store->transfer, chosen, must);
+  }
+  if (chosen > 0 || memcmp(seen, latest, LINE_BYTES)) {
     gl_ref_version(line, data, cycle);
-    for (int k = 0; k < match; k++) entry->stores[live[k]].consumed = entry->num_versions - 1;
-    performed_stores += match;
+    for (int k = 0; k < chosen; k++) {
+      if (k == open_pos && !include_open) continue;
+      entry->stores[live[k]].consumed = entry->num_versions - 1;
+      if (k == open_pos) entry->stores[live[k]].old_seen = open_old;
+      performed_stores++;
+    }
     advance_live(entry);
   }
-  return match < must;
+  if (atom.amb_valid && atom.amb_version < 0) atom.amb_version = entry->num_versions - 1;
+  return chosen < must;
 }
+
+int gl_ref_cache_data(int64_t line, const svBitVecVal *data, int64_t cycle) {
+  return cache_data(line, data, cycle, performed_before, (uint64_t)cycle);
+}
+
+int gl_ref_cache_data_since(int64_t line, const svBitVecVal *data, int64_t cycle,
+                            int64_t sb_mark, int64_t since) {
+  return cache_data(line, data, cycle, (uint64_t)sb_mark, (uint64_t)since);
+}
+
+// the mark of performed stores now, for data that may leave later with older contents
+int64_t gl_ref_performed_mark(void) { return (int64_t)performed_before; }
 
 // The cache gave the line up without data (Evict, or a snoop answered without data). No store
 // known to be performed may be left behind.
@@ -360,12 +554,13 @@ int gl_ref_cache_clean(int64_t line, int64_t cycle) {
   if (!entry) return 0;
   for (int i = entry->first_live; i < entry->num_stores; i++) {
     store_t *store = &entry->stores[i];
-    if (store_live(store) && store->transfer < performed_before) {
+    if (store_live(store) && store_must(store, performed_before, (uint64_t)cycle)) {
       fail(cycle,
-           "line %llx left the cache without data, but its store to word %d mask %02x "
+           "line %llx left the cache without data, but its %s to word %d mask %02x "
            "transferred at cycle %llu was performed (sb_empty_o high at cycle %llu)",
-           (unsigned long long)line, store->word, store->mask,
-           (unsigned long long)store->transfer, (unsigned long long)performed_before);
+           (unsigned long long)line, store->atomic ? "atomic" : "store", store->word,
+           store->mask, (unsigned long long)store->transfer,
+           (unsigned long long)performed_before);
       return 1;
     }
   }
@@ -375,7 +570,8 @@ int gl_ref_cache_clean(int64_t line, int64_t cycle) {
 static void drop_stores(line_t *entry, uint64_t before) {
   for (int i = entry->first_live; i < entry->num_stores; i++) {
     store_t *store = &entry->stores[i];
-    if (store_live(store) && store->transfer != NOT_YET && store->transfer < before) {
+    if (store_live(store) && !open_atomic(store) && store->transfer != NOT_YET &&
+        store->transfer < before) {
       store->consumed = ST_DROPPED;
       dropped_stores++;
     }
@@ -404,7 +600,7 @@ int gl_ref_st_covers(int id, int64_t cycle) {
   if (!entry) return 0;
   for (int i = entry->first_live; i < entry->num_stores; i++) {
     store_t *store = &entry->stores[i];
-    if (!store_live(store) || store->transfer > (uint64_t)cycle) continue;
+    if (!store_live(store) || store->atomic || store->transfer > (uint64_t)cycle) continue;
     for (int b = 0; b < 8; b++)
       if ((store->mask >> b) & 1) covered[store->word * 8 + b] = 1;
   }
@@ -421,11 +617,11 @@ static int lost_stores(uint64_t cycle) {
     if (!entry->used) continue;
     for (int s = entry->first_live; s < entry->num_stores; s++) {
       store_t *store = &entry->stores[s];
-      if (!store_live(store) || store->transfer == NOT_YET) continue;
+      if (!store_live(store) || store->transfer == NOT_YET || open_atomic(store)) continue;
       if (lost++ < 10)
-        fail(cycle, "store to line %llx word %d mask %02x transferred at cycle %llu was lost",
-             (unsigned long long)entry->line, store->word, store->mask,
-             (unsigned long long)store->transfer);
+        fail(cycle, "%s to line %llx word %d mask %02x transferred at cycle %llu was lost",
+             store->atomic ? "atomic write" : "store", (unsigned long long)entry->line,
+             store->word, store->mask, (unsigned long long)store->transfer);
     }
   }
   return lost;
@@ -467,6 +663,52 @@ void gl_ref_ld_forget(int id) { loads[id & (NUM_IDS - 1)].state = LQ_FREE; }
 void gl_ref_ld_reset(int64_t cycle) {
   (void)cycle;
   for (int i = 0; i < NUM_IDS; i++) loads[i].state = LQ_FREE;
+}
+
+// A store the load must see: a store that transferred before the load's request, or an atomic
+// answered before it.
+static int store_required(const store_t *store, uint64_t issue) {
+  if (store->atomic) return store->visible != NOT_YET && store->visible < issue;
+  return store->transfer < issue;
+}
+
+// Any value current somewhere in [issue, response] is legal, seen through the core's own stores.
+// The required stores are always seen, and any prefix of the others that transferred by the
+// response may be. Returns 1 on a match, 0 for none and -1 when the history is too short.
+static int load_sees(line_t *entry, const load_t *load, uint64_t now, uint64_t value, int skip) {
+  int newest = entry->num_versions - 1;
+  int oldest = entry->num_versions > MAX_VERSIONS ? entry->num_versions - MAX_VERSIONS : 0;
+  for (int v = newest; v >= oldest; v--) {
+    version_t *version = &entry->versions[v % MAX_VERSIONS];
+    uint64_t end = (v == newest) ? UINT64_MAX : entry->versions[(v + 1) % MAX_VERSIONS].start;
+    uint8_t bytes[LINE_BYTES];
+    if (version->start > now) continue;
+    if (end <= load->issue) break;
+    memcpy(bytes, version->data, LINE_BYTES);
+    for (int i = 0; i < entry->num_stores; i++) {
+      store_t *store = &entry->stores[i];
+      if (store->consumed == ST_DROPPED || !store_required(store, load->issue)) continue;
+      if (store->consumed == ST_PENDING || store->consumed > v) apply_store(bytes, store);
+    }
+    for (int i = 0;; i++) {
+      store_t *store = NULL;
+      if (extract(bytes, load->offset, load->size, load->sign) == value) return 1;
+      for (; i < entry->num_stores; i++) {
+        store_t *next = &entry->stores[i];
+        if (i == skip || next->consumed == ST_DROPPED || store_required(next, load->issue) ||
+            next->transfer > now)
+          continue;
+        if (next->consumed == ST_PENDING || next->consumed > v) {
+          store = next;
+          break;
+        }
+      }
+      if (!store) break;
+      apply_store(bytes, store);
+    }
+    if (v == oldest && entry->num_versions > MAX_VERSIONS && end > load->issue) return -1;
+  }
+  return 0;
 }
 
 int gl_ref_ld_rsp(int port, int id, int status, int64_t value, int64_t cycle) {
@@ -517,55 +759,34 @@ int gl_ref_ld_rsp(int port, int id, int status, int64_t value, int64_t cycle) {
   }
   checked_loads++;
 
-  // Any value current somewhere in [issue, response] is legal, seen through the core's own
-  // stores. Stores that transferred before the request are always seen, and any prefix of those
-  // that transferred from the request's cycle on may be.
+  // An atomic not yet answered when the load was issued may be seen or not, independently of
+  // the stores after it, because those may reach the load from the store buffer.
   {
-    int newest = entry->num_versions - 1;
-    int oldest = entry->num_versions > MAX_VERSIONS ? entry->num_versions - MAX_VERSIONS : 0;
+    int skip = -1;
+    int result;
     uint8_t latest[LINE_BYTES];
-    memcpy(latest, entry->versions[newest % MAX_VERSIONS].data, LINE_BYTES);
+    memcpy(latest, entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data, LINE_BYTES);
     for (int i = entry->first_live; i < entry->num_stores; i++) {
       store_t *store = &entry->stores[i];
-      if (store_live(store) && store->transfer < load->issue) apply_store(latest, store);
+      if (store_live(store) && store_required(store, load->issue)) apply_store(latest, store);
     }
-    for (int v = newest; v >= oldest; v--) {
-      version_t *version = &entry->versions[v % MAX_VERSIONS];
-      uint64_t end = (v == newest) ? UINT64_MAX : entry->versions[(v + 1) % MAX_VERSIONS].start;
-      uint8_t bytes[LINE_BYTES];
-      if (version->start > now) continue;
-      if (end <= load->issue) break;
-      memcpy(bytes, version->data, LINE_BYTES);
-      for (int i = 0; i < entry->num_stores; i++) {
-        store_t *store = &entry->stores[i];
-        if (store->consumed == ST_DROPPED || store->transfer >= load->issue) continue;
-        if (store->consumed == ST_PENDING || store->consumed > v) apply_store(bytes, store);
-      }
-      for (int i = 0;; i++) {
-        store_t *store = NULL;
-        if (extract(bytes, load->offset, load->size, load->sign) == (uint64_t)value) {
-          if (verbose > 1)
-            printf("[ref] cycle %llu load id %d line %llx +%d ok %016llx\n",
-                   (unsigned long long)now, id, (unsigned long long)load->line, load->offset,
-                   (unsigned long long)value);
-          return 0;
-        }
-        for (; i < entry->num_stores; i++) {
-          store_t *next = &entry->stores[i];
-          if (next->consumed == ST_DROPPED || next->transfer < load->issue || next->transfer > now)
-            continue;
-          if (next->consumed == ST_PENDING || next->consumed > v) {
-            store = next;
-            break;
-          }
-        }
-        if (!store) break;
-        apply_store(bytes, store);
-      }
-      if (v == oldest && entry->num_versions > MAX_VERSIONS && end > load->issue) {
-        fail(cycle, "load id %d: line history too short to check", id);
-        return 1;
-      }
+    for (int i = entry->first_live; i < entry->num_stores; i++) {
+      store_t *store = &entry->stores[i];
+      if (store->atomic && store->consumed != ST_DROPPED && !store_required(store, load->issue) &&
+          store->transfer <= now)
+        skip = i;
+    }
+    result = load_sees(entry, load, now, (uint64_t)value, -1);
+    if (result == 0 && skip >= 0) result = load_sees(entry, load, now, (uint64_t)value, skip);
+    if (result == 1) {
+      if (verbose > 1)
+        printf("[ref] cycle %llu load id %d line %llx +%d ok %016llx\n", (unsigned long long)now,
+               id, (unsigned long long)load->line, load->offset, (unsigned long long)value);
+      return 0;
+    }
+    if (result < 0) {
+      fail(cycle, "load id %d: line history too short to check", id);
+      return 1;
     }
     fail(cycle,
          "load id %d port %d line %llx offset %d size %d sign %d returned %016llx, latest value "
@@ -620,6 +841,418 @@ int gl_ref_msg_close(int kind, int key, int64_t cycle) {
 // the link went down: everything owed by the cache is void
 void gl_ref_msg_drop_all(void) { memset(opens, 0, sizeof(opens)); }
 
+// ATOMICS AND CBOS
+// The reservation keeps the events the testbench saw on its line from the LR's request on. An
+// SC that must succeed and failed is held until the end of the test, because a replacement
+// before the SC shows on REQ only later, as the line's Evict or WriteBack.
+enum { EV_SNOOP_IN = 0, EV_SNOOP_DONE, EV_LEAVE, EV_FETCH, EV_FLUSH, EV_RESET };
+
+#define MAX_EVENTS 256
+#define MAX_HELD_FAILS 16
+
+typedef struct {
+  int kind;
+  uint64_t cycle;
+} event_t;
+
+typedef struct {
+  int valid;
+  uint64_t line;
+  uint64_t lr_req;
+  uint64_t lr_rsp;  // NOT_YET until the LR is answered OK
+  int hold;
+  int num_events;
+  event_t events[MAX_EVENTS];
+} reservation_t;
+
+typedef struct {
+  uint64_t line;
+  uint64_t lr_req;
+  uint64_t sc_rsp;
+  int id;
+} held_fail_t;
+
+static reservation_t resv;
+static held_fail_t held_fails[MAX_HELD_FAILS];
+static int num_held_fails;
+static long atomics_checked;
+static long sc_passed;
+static long sc_failed;
+static long sc_timing;  // SC outcomes that the events left open
+
+static void atomics_init(void) {
+  memset(&atom, 0, sizeof(atom));
+  memset(&resv, 0, sizeof(resv));
+  num_held_fails = 0;
+}
+
+static void held_fail_event(uint64_t line, int kind, uint64_t cycle) {
+  for (int i = 0; i < num_held_fails; i++) {
+    held_fail_t *held = &held_fails[i];
+    if (held->line != line) continue;
+    if (kind == EV_LEAVE && cycle > held->lr_req) {
+      held_fails[i--] = held_fails[--num_held_fails];
+    } else if (kind == EV_FETCH && cycle > held->sc_rsp) {
+      fail(cycle,
+           "SC id %d answered failure at cycle %llu with its reservation set and line %llx never "
+           "taken, and the line is read again without having left",
+           held->id, (unsigned long long)held->sc_rsp, (unsigned long long)line);
+      held_fails[i--] = held_fails[--num_held_fails];
+    }
+  }
+}
+
+// an event on a line seen at the ports, or with line -1 an event of every line
+void gl_ref_line_event(int64_t line, int kind, int64_t cycle) {
+  if (line >= 0) held_fail_event((uint64_t)line, kind, (uint64_t)cycle);
+  if (!resv.valid || (line >= 0 && (uint64_t)line != resv.line)) return;
+  if (resv.num_events < MAX_EVENTS) {
+    resv.events[resv.num_events].kind = kind;
+    resv.events[resv.num_events].cycle = (uint64_t)cycle;
+    resv.num_events++;
+  }
+}
+
+static int event_in(int kind, uint64_t after, uint64_t before) {
+  for (int i = 0; i < resv.num_events; i++)
+    if (resv.events[i].kind == kind && resv.events[i].cycle > after &&
+        resv.events[i].cycle < before)
+      return 1;
+  return 0;
+}
+
+void gl_ref_amo_request(int id, int op, int dword, int64_t pa, int64_t operand, int hold,
+                        int64_t cycle) {
+  atomic_t *a = &atom;
+  line_t *entry;
+  if (a->open) fail(cycle, "atomic id %d sent while atomic id %d is open", id, a->id);
+  memset(a, 0, sizeof(*a));
+  a->open = 1;
+  a->id = id;
+  a->op = op;
+  a->width = dword ? 8 : 4;
+  a->line = (uint64_t)pa >> 6;
+  a->offset = (int)(pa & 63);
+  a->req = (uint64_t)cycle;
+  a->index = -1;
+  a->bad_op = op > AMO_CBO_FLUSH;
+  a->misaligned = op <= AMO_MAXU && (pa % a->width) != 0;
+  entry = find_line(a->line, 1);
+  a->mark = entry->num_stores;
+  if (a->bad_op || a->misaligned) return;
+
+  // reservation
+  if (op == AMO_LR) {
+    memset(&resv, 0, sizeof(resv));
+    resv.valid = 1;
+    resv.line = a->line;
+    resv.lr_req = (uint64_t)cycle;
+    resv.lr_rsp = NOT_YET;
+    resv.hold = hold;
+  }
+  if (op >= AMO_CBO_CLEAN && resv.valid && resv.line == a->line) resv.valid = 0;
+
+  // a write joins the line's store list at its request
+  if (op == AMO_SC || (op >= AMO_SWAP && op <= AMO_MAXU)) {
+    store_t *store;
+    if (entry->num_stores == entry->cap_stores) {
+      entry->cap_stores = entry->cap_stores ? 2 * entry->cap_stores : 64;
+      entry->stores = (store_t *)realloc(entry->stores, entry->cap_stores * sizeof(store_t));
+    }
+    store = &entry->stores[entry->num_stores];
+    memset(store, 0, sizeof(*store));
+    store->transfer = (uint64_t)cycle;
+    store->visible = NOT_YET;
+    store->word = (a->offset >> 3) & 7;
+    store->lane = a->offset & 7;
+    store->width = a->width;
+    store->op = op;
+    store->operand = (uint64_t)operand & (a->width == 8 ? ~0ull : 0xffffffffull);
+    store->kind = op == AMO_SC ? KIND_SC : KIND_AMO;
+    store->atomic = 1;
+    store->consumed = ST_PENDING;
+    if (op == AMO_SC) {
+      store->mask = (uint8_t)(((1u << a->width) - 1) << store->lane);
+      for (int b = 0; b < a->width; b++) store->data[store->lane + b] = (uint8_t)(store->operand >> (8 * b));
+    }
+    a->index = entry->num_stores++;
+  }
+}
+
+// the word an atomic reads from version v, with the stores listed before it
+static uint64_t chain_word(line_t *entry, int v, const atomic_t *a) {
+  uint8_t bytes[LINE_BYTES];
+  memcpy(bytes, entry->versions[v % MAX_VERSIONS].data, LINE_BYTES);
+  for (int i = 0; i < a->mark; i++) {
+    store_t *store = &entry->stores[i];
+    if (store->consumed == ST_DROPPED || store->transfer == NOT_YET || store->transfer >= a->req)
+      continue;
+    if (store->consumed == ST_PENDING || store->consumed > v) apply_store(bytes, store);
+  }
+  return get_bytes(bytes + a->offset, a->width);
+}
+
+static uint64_t widen(uint64_t old, int width) {
+  return width == 8 ? old : (uint64_t)(int64_t)(int32_t)(uint32_t)old;
+}
+
+static int error_fill_between(line_t *entry, uint64_t from, uint64_t to) {
+  for (int i = 0; i < entry->num_err_fill && i < MAX_ERRFILLS; i++)
+    if (entry->err_fill[i] + ERR_SLACK >= from && entry->err_fill[i] <= to) return 1;
+  return 0;
+}
+
+// an atomic's write, now known, stays as a plain store of what it wrote
+static void settle_write(store_t *store, uint64_t value, uint64_t now) {
+  store->kind = KIND_STORE;
+  store->mask = (uint8_t)(((1u << store->width) - 1) << store->lane);
+  memset(store->data, 0, sizeof(store->data));
+  for (int b = 0; b < store->width; b++) store->data[store->lane + b] = (uint8_t)(value >> (8 * b));
+  store->visible = now;
+}
+
+static int check_sc(atomic_t *a, line_t *entry, store_t *store, int success, uint64_t now) {
+  const char *why = NULL;
+  int must_pass = 0;
+  if (!resv.valid || resv.line != a->line) why = "no reservation for its line";
+  else if (resv.lr_rsp == NOT_YET) why = "its LR was not answered OK";
+  else if (event_in(EV_SNOOP_DONE, resv.lr_rsp, a->req)) why = "a snoop of the line was answered between LR and SC";
+  else if (event_in(EV_LEAVE, resv.lr_rsp, a->req)) why = "the line left between LR and SC";
+  else if (event_in(EV_FETCH, resv.lr_rsp, a->req)) why = "the line was read again between LR and SC";
+  else if (resv.hold == 0 && event_in(EV_SNOOP_IN, resv.lr_rsp, a->req)) why = "a snoop of the line arrived between LR and SC with LR_HOLD 0";
+  else if (event_in(EV_RESET, resv.lr_req, now + 1)) why = "the cache was reset";
+  else {
+    for (int i = 0; i < resv.num_events; i++)
+      if (resv.events[i].kind == EV_FLUSH && resv.events[i].cycle >= resv.lr_req &&
+          resv.events[i].cycle + 3 < a->req)
+        why = "a flush-all ran between LR and SC";
+  }
+  if (!why) {
+    must_pass = 1;
+    for (int i = 0; i < resv.num_events; i++) {
+      event_t *event = &resv.events[i];
+      if (event->cycle < resv.lr_req || event->cycle > now) continue;
+      if (event->kind == EV_FETCH && event->cycle < resv.lr_rsp) continue;
+      must_pass = 0;
+    }
+  }
+  if (success) sc_passed++;
+  else sc_failed++;
+  if (why && success) {
+    fail(now, "SC id %d to line %llx succeeded, but %s (LR at cycle %llu, SC at cycle %llu)",
+         a->id, (unsigned long long)a->line, why, (unsigned long long)resv.lr_req,
+         (unsigned long long)a->req);
+    return 1;
+  }
+  if (!why && !must_pass) sc_timing++;
+  if (must_pass && !success) {
+    if (num_held_fails < MAX_HELD_FAILS) {
+      held_fails[num_held_fails].line = a->line;
+      held_fails[num_held_fails].lr_req = resv.lr_req;
+      held_fails[num_held_fails].sc_rsp = now;
+      held_fails[num_held_fails].id = a->id;
+      num_held_fails++;
+    }
+  }
+  if (success && a->sc_skipped) {
+    fail(now, "SC id %d answered success, but data with later stores and without its write left the cache", a->id);
+    return 1;
+  }
+  if (!success && store->consumed >= 0) {
+    fail(now, "SC id %d answered failure, but its write left the cache", a->id);
+    return 1;
+  }
+  (void)entry;
+  return 0;
+}
+
+// a snoop of the atomic's line still owes its data to the home
+static int snoop_data_owed;
+
+void gl_ref_amo_owed(int owed) { snoop_data_owed = owed; }
+
+int gl_ref_amo_response(int id, int status, int64_t data, int64_t cycle) {
+  atomic_t *a = &atom;
+  line_t *entry;
+  store_t *store;
+  uint64_t now = (uint64_t)cycle;
+  uint64_t value = (uint64_t)data;
+  int bad = 0;
+  if (!a->open) {
+    fail(cycle, "atomic response id %d with no atomic open", id);
+    return 1;
+  }
+  a->open = 0;
+  atomics_checked++;
+  if (id != a->id) {
+    fail(cycle, "atomic response id %d, the open atomic has id %d", id, a->id);
+    bad = 1;
+  }
+  if (status != LD_OK && status != LD_ERROR) {
+    fail(cycle, "atomic id %d answered with status %d, not OK or ERROR", a->id, status);
+    return 1;
+  }
+  entry = find_line(a->line, 1);
+  store = a->index >= 0 ? &entry->stores[a->index] : NULL;
+
+  // errors
+  if (a->bad_op || a->misaligned) {
+    if (status != LD_ERROR) {
+      fail(cycle, "atomic id %d op %d %s at offset %d answered OK, expected ERROR", a->id, a->op,
+           a->bad_op ? "(undefined op)" : "misaligned", a->offset);
+      return 1;
+    }
+    return bad;
+  }
+  if (status == LD_ERROR) {
+    if (a->op >= AMO_CBO_CLEAN || a->op == AMO_SC || !error_fill_between(entry, a->req, now)) {
+      fail(cycle, "atomic id %d op %d to line %llx answered ERROR with no error fill for it",
+           a->id, a->op, (unsigned long long)a->line);
+      bad = 1;
+    }
+    if (a->op == AMO_LR) resv.valid = 0;
+    if (store) {
+      if (store->consumed >= 0) {
+        fail(cycle, "atomic id %d answered ERROR, but its write left the cache", a->id);
+        bad = 1;
+      }
+      store->consumed = ST_DROPPED;
+      advance_live(entry);
+    }
+    return bad;
+  }
+
+  // LR: any version current while it was open
+  if (a->op == AMO_LR) {
+    int newest = entry->num_versions - 1;
+    int oldest = entry->num_versions > MAX_VERSIONS ? entry->num_versions - MAX_VERSIONS : 0;
+    int found = 0;
+    for (int v = newest; v >= oldest && !found; v--) {
+      uint64_t end = (v == newest) ? UINT64_MAX : entry->versions[(v + 1) % MAX_VERSIONS].start;
+      if (entry->versions[v % MAX_VERSIONS].start > now) continue;
+      if (end <= a->req) break;
+      if (widen(chain_word(entry, v, a), a->width) == value) found = 1;
+    }
+    if (!found) {
+      fail(cycle, "LR id %d line %llx offset %d returned %016llx, latest value %016llx", a->id,
+           (unsigned long long)a->line, a->offset, (unsigned long long)value,
+           (unsigned long long)widen(chain_word(entry, newest, a), a->width));
+      bad = 1;
+    }
+    if (resv.valid && resv.line == a->line && resv.lr_req == a->req) resv.lr_rsp = now;
+    return bad;
+  }
+
+  // SC
+  if (a->op == AMO_SC) {
+    if (value > 1) {
+      fail(cycle, "SC id %d returned %016llx, not 0 or 1", a->id, (unsigned long long)value);
+      bad = 1;
+    } else {
+      bad |= check_sc(a, entry, store, value == 0, now);
+      if (value == 0) {
+        settle_write(store, store->operand, now);
+      } else {
+        store->consumed = ST_DROPPED;
+        advance_live(entry);
+      }
+    }
+    resv.valid = 0;
+    return bad;
+  }
+
+  // CBO: data 0, and the line's earlier stores are at the home. A snoop that took the line
+  // first may still owe its data, which then carries them.
+  if (a->op >= AMO_CBO_CLEAN) {
+    if (value != 0) {
+      fail(cycle, "CBO id %d returned %016llx, not 0", a->id, (unsigned long long)value);
+      bad = 1;
+    }
+    for (int i = entry->first_live; i < entry->num_stores && !snoop_data_owed; i++) {
+      store_t *earlier = &entry->stores[i];
+      if (!store_live(earlier) || earlier->transfer == NOT_YET || earlier->transfer >= a->req)
+        continue;
+      fail(cycle,
+           "CBO id %d op %d answered, but the %s to line %llx word %d transferred at cycle %llu "
+           "has not reached the home",
+           a->id, a->op, earlier->atomic ? "atomic" : "store", (unsigned long long)a->line,
+           earlier->word, (unsigned long long)earlier->transfer);
+      bad = 1;
+      break;
+    }
+    return bad;
+  }
+
+  // AMO: the old value it read, and its write from that value
+  {
+    uint64_t expected;
+    int ok;
+    if (store->consumed >= 0) {
+      expected = store->old_seen;
+      ok = widen(expected, a->width) == value;
+      if (!ok && a->included_amb) {
+        uint64_t other = chain_word(entry, entry->num_versions - 1, a);
+        if (widen(other, a->width) == value) {
+          store->consumed = ST_PENDING;
+          expected = other;
+          ok = 1;
+        }
+      }
+    } else {
+      expected = chain_word(entry, entry->num_versions - 1, a);
+      ok = widen(expected, a->width) == value;
+      if (!ok && a->amb_valid && widen(a->amb_old, a->width) == value) {
+        store->consumed = a->amb_version;
+        expected = a->amb_old;
+        ok = 1;
+      }
+    }
+    if (!ok) {
+      fail(cycle, "AMO id %d op %d %s line %llx offset %d returned %016llx, expected %016llx",
+           a->id, a->op, a->width == 8 ? "D" : "W", (unsigned long long)a->line, a->offset,
+           (unsigned long long)value, (unsigned long long)widen(expected, a->width));
+      bad = 1;
+    }
+    settle_write(store, amo_compute(a->op, a->width, expected, store->operand), now);
+    advance_live(entry);
+  }
+  return bad;
+}
+
+// Reset of the cache: the open atomic is lost with no response, and the reservation with it.
+void gl_ref_amo_reset(int64_t cycle) {
+  if (atom.open && atom.index >= 0) {
+    line_t *entry = find_line(atom.line, 1);
+    entry->stores[atom.index].consumed = ST_DROPPED;
+    advance_live(entry);
+  }
+  atom.open = 0;
+  gl_ref_line_event(-1, EV_RESET, cycle);
+  resv.valid = 0;
+}
+
+// At the end of a flush-all every store and atomic write from before its start is at the home.
+int gl_ref_flush_done(int64_t start, int64_t cycle) {
+  int bad = 0;
+  for (int i = 0; i < MAX_LINES; i++) {
+    line_t *entry = &lines[i];
+    if (!entry->used) continue;
+    for (int s = entry->first_live; s < entry->num_stores; s++) {
+      store_t *store = &entry->stores[s];
+      if (!store_live(store) || open_atomic(store) || store->transfer == NOT_YET ||
+          store->transfer >= (uint64_t)start)
+        continue;
+      if (bad++ < 4)
+        fail(cycle,
+             "flush-all ended, but the %s to line %llx word %d transferred at cycle %llu has not "
+             "reached the home",
+             store->atomic ? "atomic" : "store", (unsigned long long)entry->line, store->word,
+             (unsigned long long)store->transfer);
+    }
+  }
+  return bad;
+}
+
 // END OF TEST
 // a run stopped early has work in flight, so only a complete run looks for lost messages
 int gl_ref_final(int64_t cycle, int complete) {
@@ -630,6 +1263,15 @@ int gl_ref_final(int64_t cycle, int complete) {
     return (int)errors;
   }
   lost_stores((uint64_t)cycle);
+  if (atom.open)
+    fail(cycle, "atomic id %d op %d sent at cycle %llu never answered", atom.id, atom.op,
+         (unsigned long long)atom.req);
+  for (int i = 0; i < num_held_fails; i++)
+    fail(cycle,
+         "SC id %d answered failure at cycle %llu with its reservation set, and line %llx never "
+         "left the cache",
+         held_fails[i].id, (unsigned long long)held_fails[i].sc_rsp,
+         (unsigned long long)held_fails[i].line);
   for (int i = 0; i < NUM_IDS; i++)
     if (loads[i].state == LQ_INFLIGHT)
       fail(cycle, "load id %d issued at cycle %llu never answered", i,
@@ -643,6 +1285,10 @@ int gl_ref_final(int64_t cycle, int complete) {
          checked_states, errors);
   printf("[ref] %ld stores transferred, %ld seen in data leaving the cache, %ld dropped\n",
          checked_stores, performed_stores, dropped_stores);
+  if (atomics_checked)
+    printf("[ref] %ld atomics checked, %ld SC passed, %ld SC failed, %ld SC outcomes left to "
+           "timing\n",
+           atomics_checked, sc_passed, sc_failed, sc_timing);
   return (int)errors;
 }
 

@@ -6,8 +6,8 @@ ARGS       ?=
 FLIST      ?= $(REPO)/rtl/gl_l1d_$(BUILD_NAME).f
 JOBS       ?= 2
 
-TB_SRCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_pkg.sv gl_tb_core.sv gl_tb_store.sv gl_tb_home.sv gl_tb_top.sv)
-TB_INCS  := $(REPO)/dv/tb/gl_tb_directed.svh
+TB_SRCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_pkg.sv gl_tb_core.sv gl_tb_store.sv gl_tb_amo.sv gl_tb_home.sv gl_tb_top.sv)
+TB_INCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_directed.svh gl_tb_directed_amo.svh)
 REF_SRCS := $(REPO)/dv/ref/gl_ref.c
 RTL_SRCS := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f)
 
@@ -37,14 +37,24 @@ $(SIM): $(TB_SRCS) $(TB_INCS) $(REF_SRCS) $(RTL_SRCS)
 run: $(SIM)
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS)
 
-# transfer equivalence: the response stream per port must not depend on bubbles
+# transfer equivalence: the final response of every load, per port in program order, and the
+# home's memory at the end must not depend on bubbles
+EQUIV_BUBBLES       := +core_bubble_pct=30 +rsp_stop_pct=30 +stall_pct=2 +store_bubble_pct=40 \
+                       +home_bubble_pct=30 +evn_stop_pct=50
+EQUIV_MIN_BUBBLES   ?= 10
+EQUIV_MIN_RESPONSES ?= 1000
+EQUIV_TRACE         := $(BUILD)/$(BUILD_NAME)/equiv
+
 equiv: $(SIM)
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS) \
-	  +trace=$(BUILD)/$(BUILD_NAME)/equiv_smooth_$(SEED).txt
-	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS) \
-	  +core_bubble_pct=30 +rsp_stop_pct=30 +home_bubble_pct=30 +evn_stop_pct=50 \
-	  +trace=$(BUILD)/$(BUILD_NAME)/equiv_bubbles_$(SEED).txt
-	cmp $(BUILD)/$(BUILD_NAME)/equiv_smooth_$(SEED).txt $(BUILD)/$(BUILD_NAME)/equiv_bubbles_$(SEED).txt
+	  +smooth +min_responses=$(EQUIV_MIN_RESPONSES) +trace=$(EQUIV_TRACE)_smooth_$(SEED).txt
+	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS) $(EQUIV_BUBBLES) \
+	  +min_bubbles=$(EQUIV_MIN_BUBBLES) +min_responses=$(EQUIV_MIN_RESPONSES) \
+	  +trace=$(EQUIV_TRACE)_bubbles_$(SEED).txt
+	@cmp -s $(EQUIV_TRACE)_smooth_$(SEED).txt $(EQUIV_TRACE)_bubbles_$(SEED).txt || { \
+	  echo "transfer equivalence fails for seed $(SEED), smooth run (<) against bubbles (>):"; \
+	  diff $(EQUIV_TRACE)_smooth_$(SEED).txt $(EQUIV_TRACE)_bubbles_$(SEED).txt | head -20; \
+	  exit 1; }
 	@echo "transfer equivalence holds for seed $(SEED)"
 
 clean:

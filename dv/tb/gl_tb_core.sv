@@ -49,6 +49,8 @@ module gl_tb_core
     longint unsigned             transfer;
     int unsigned                 attempts;
     bit                          probe;  // a load to the episode's shared line
+    int unsigned                 horizon;  // program stores that come before this load
+    int                          after_store;  // store whose transfer it waits for, -1 none
   endclass
 
   class gl_tb_pa;
@@ -70,6 +72,11 @@ module gl_tb_core
   int unsigned retry_delay;
   int unsigned stall_pct;  // chance per cycle of a long response stall
   string trace_file;
+  bit ordered_stores;  // loads and committed stores follow one program order
+  int unsigned near_pct;  // chance that a load reads a word one of the last stores wrote
+  int unsigned min_bubbles;
+  int unsigned min_responses;
+  bit smooth;  // the run must have no bubbles at all
 
   // STATE
   gl_tb_rng plan_rng;  // load program, independent of timing
@@ -120,8 +127,40 @@ module gl_tb_core
   logic [LineW-1:0] probe_base;
   logic [LineW-1:0] script_lines[$];  // lines of directed loads, taken ahead of the program
   int script_ports[$];
+  int script_offsets[$];  // byte in the line of a directed load, with its size below
+  gl_size_e script_sizes[$];
   bit va_remap;  // the TLB maps each page to a virtual page with other bits
   logic [VpnW-1:0] va_pages[logic [PpnW-1:0]];  // virtual page of a physical page, when set
+
+  // ORDERED STORES
+  int unsigned horizon;  // program stores ahead of the last planned load
+  int unsigned stores_scanned;
+  int last_store_of[logic [LineW+2:0]];  // youngest store to each word within the horizon
+  int unsigned released;  // program stores the store model may offer
+
+  // BUBBLE COUNTS
+  typedef enum int {
+    ChanRequest,
+    ChanPa,
+    ChanResponse,
+    ChanStore,
+    ChanNotice,
+    ChanHomeReq,
+    ChanHomeSnp,
+    ChanHomeRsp,
+    ChanHomeDat,
+    NumChans
+  } chan_e;
+  longint unsigned chan_transfers[NumChans];
+  longint unsigned chan_bubbles[NumChans];
+  longint unsigned dependent_loads;  // answered OK after a store to their word
+  longint unsigned covered_loads;  // of those, every byte in stores not yet seen leaving the cache
+  bit home_req_waiting;
+  bit home_req_arriving;  // a REQ flit reaches an empty receive queue at the next edge
+  longint unsigned home_req_head;  // arrival cycle of the oldest unread REQ flit
+  bit home_snp_waiting;
+  bit home_rsp_waiting;
+  bit home_dat_waiting;
 
   // PROBE RECORD
   bit planned_lines[logic [LineW-1:0]];
@@ -142,6 +181,11 @@ module gl_tb_core
     if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("trace=%s", trace_file)) trace_file = "";
     va_remap = $test$plusargs("va_remap");
+    ordered_stores = $test$plusargs("ordered_stores");
+    if (!$value$plusargs("near_pct=%d", near_pct)) near_pct = 0;
+    if (!$value$plusargs("min_bubbles=%d", min_bubbles)) min_bubbles = 0;
+    if (!$value$plusargs("min_responses=%d", min_responses)) min_responses = 0;
+    smooth = $test$plusargs("smooth");
     retry_delay = 4;
     plan_rng = new(seed, 2);
     time_rng = new(seed, 3);
@@ -222,6 +266,8 @@ module gl_tb_core
     load.sign   = plan_rng.chance(50);
     load.word   = 3'(plan_rng.below(8));
     load.offset = 3'(plan_rng.below(8));
+    if (script_offsets.size() != 0) {load.word, load.offset} = 6'(script_offsets.pop_front());
+    if (script_sizes.size() != 0) load.size = script_sizes.pop_front();
     if (!plan_rng.chance(misalign_pct)) begin
       case (load.size)
         SizeH:   load.offset[0] = 1'b0;
@@ -303,9 +349,61 @@ module gl_tb_core
       load.kill_younger = 1'b0;
       load.cancel = 1'b0;
     end
+    load.horizon = 0;
+    load.after_store = -1;
+    if (ordered_stores) place_in_program(load);
     ensure_line(load.line);
     planned_lines[load.line] = 1'b1;
     load.attempts = 0;
+  endfunction
+
+  // A load after a store to its word in the program is sent only once that store has transferred,
+  // so it must return the store's bytes. A store after a load to its word is offered only once the
+  // load is answered, so the load cannot see it. Every load value is then fixed by the program.
+  function automatic void place_in_program(gl_tb_load load);
+    int unsigned total;
+    int unsigned spread;
+    gl_tb_top.u_store.plan_program();
+    total  = gl_tb_top.u_store.program_size();
+    spread = 4 * total / (num_loads == 0 ? 1 : num_loads);
+    if (plan_rng.chance(50)) horizon += plan_rng.below(spread + 1);
+    if (horizon > total) horizon = total;
+    while (stores_scanned < horizon) begin
+      if (gl_tb_top.u_store.program_effective(stores_scanned))
+        last_store_of[gl_tb_top.u_store.program_word(stores_scanned)] = int'(stores_scanned);
+      stores_scanned++;
+    end
+    if (horizon != 0 && plan_rng.chance(near_pct)) begin
+      int unsigned back = plan_rng.below(horizon < 4 ? horizon : 4);
+      logic [LineW+2:0] word = gl_tb_top.u_store.program_word(horizon - 1 - back);
+      load.line = word[LineW+2:3];
+      load.word = word[2:0];
+    end
+    load.horizon = horizon;
+    if (last_store_of.exists({load.line, load.word}))
+      load.after_store = last_store_of[{load.line, load.word}];
+  endfunction
+
+  function automatic bit store_seen(gl_tb_load load);
+    return load.after_store < 0 || gl_tb_top.u_store.program_sent(load.after_store);
+  endfunction
+
+  // Loads not yet planned come after the horizon, so a store inside it waits only for the
+  // planned loads to its word that come before it.
+  function automatic bit store_free(int unsigned index);
+    logic [LineW+2:0] word = gl_tb_top.u_store.program_word(index);
+    if (in_queue < num_loads && horizon <= index) return 1'b0;
+    for (int i = 0; i < (1 << LdIdW); i++) begin
+      if (lq[i].state != LdFree && lq[i].horizon <= index && {lq[i].line, lq[i].word} == word)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned stores_released();
+    int unsigned total = gl_tb_top.u_store.program_size();
+    while (released < total && store_free(released)) released++;
+    return released;
   endfunction
 
   // a sweep episode starts only when the previous one has left the cache
@@ -388,6 +486,8 @@ module gl_tb_core
     if (rsp.status == LdError) errors_seen++;
     if (rsp.status == LdOk && !from_stores) check_copy_live(load.line, load.id);
     if (rsp.status == LdOk && load.probe) probe_hits[load.line].push_back(load.transfer);
+    if (rsp.status == LdOk && load.after_store >= 0) dependent_loads++;
+    if (rsp.status == LdOk && load.after_store >= 0 && from_stores) covered_loads++;
     answered++;
     last_latency = -1;
     if (load.attempts == 1 && rsp.status == LdOk) begin
@@ -443,6 +543,21 @@ module gl_tb_core
     return in_flight() == 0;
   endfunction
 
+  function automatic bit load_ready(gl_tb_load load, int p);
+    return load.state == LdWait && load.port == p && load.ready <= cycle + 1 && store_seen(load);
+  endfunction
+
+  function automatic bit new_load_allowed();
+    return traffic && in_queue < num_loads && window_open() && lq[tail].state == LdFree &&
+        episode_open();
+  endfunction
+
+  // a request bubble counts only where the port had a load to send
+  function automatic bit could_offer(int p);
+    for (int i = 0; i < (1 << LdIdW); i++) if (load_ready(lq[i], p)) return 1'b1;
+    return new_load_allowed();
+  endfunction
+
   always @(posedge clk_i) step();
 
   task automatic step();
@@ -464,9 +579,12 @@ module gl_tb_core
             load.port = p;
             load.kill_after = -1;
             load.cancel = 1'b0;
-            load.state = LdOffered;
-            load.attempts++;
-            offer[p] = load;
+            // a load behind a store it must see stays in the queue
+            if (store_seen(load)) begin
+              load.state = LdOffered;
+              load.attempts++;
+              offer[p] = load;
+            end
           end
         end
         ld_req_valid_o[p] <= offer[p] != null;
@@ -490,6 +608,7 @@ module gl_tb_core
         load.state = LdFlight;
         load.transfer = cycle;
         issued++;
+        chan_transfers[ChanRequest]++;
         if (load.probe) begin
           probe_transfers[load.line].push_back(cycle);
           if (mshrs_full) probes_while_full++;
@@ -507,6 +626,7 @@ module gl_tb_core
       if (ld_pa_valid_o[p] && !ld_pa_stop_i[p]) begin
         gl_tb_pa pa = pa_q[p].pop_front();
         pa_offered[p] = 1'b0;
+        chan_transfers[ChanPa]++;
         if (pa.cancel) begin
           cancels++;
           // the TLB refills and the load goes again with a good PA
@@ -522,6 +642,8 @@ module gl_tb_core
     if (kill_drove) apply_kill(kill_sent);
     kill_drove = 1'b0;
     for (int p = 0; p < NumPipes; p++) begin
+      if (ld_rsp_valid_i[p] && ld_rsp_stop_o[p]) chan_bubbles[ChanResponse]++;
+      if (ld_rsp_valid_i[p] && !ld_rsp_stop_o[p]) chan_transfers[ChanResponse]++;
       if (ld_rsp_valid_i[p] && !ld_rsp_stop_o[p]) on_response(p, ld_rsp_i[p]);
     end
 
@@ -573,23 +695,24 @@ module gl_tb_core
     for (int p = 0; p < NumPipes; p++) begin
       if (offer[p] != null) continue;
       ld_req_valid_o[p] <= 1'b0;
-      if (time_rng.chance(bubble_pct)) continue;
+      if (time_rng.chance(bubble_pct)) begin
+        if (could_offer(p)) chan_bubbles[ChanRequest]++;
+        continue;
+      end
       begin
         gl_tb_load pick = null;
         for (int i = 0; i < (1 << LdIdW); i++) begin
-          if (lq[i].state == LdWait && lq[i].port == p && lq[i].ready <= cycle + 1) begin
+          if (load_ready(lq[i], p)) begin
             if (pick == null || lq[i].seq < pick.seq) pick = lq[i];
           end
         end
         // Loads drawn for another port wait there, so every port can start one a cycle.
         for (int draw = 0; draw < 4 && pick == null; draw++) begin
           gl_tb_load fresh;
-          if (!(traffic && in_queue < num_loads && window_open() && lq[tail].state == LdFree &&
-                episode_open()))
-            break;
+          if (!new_load_allowed()) break;
           in_queue++;
           fresh = allocate();
-          if (fresh.port == p) pick = fresh;
+          if (fresh.port == p && store_seen(fresh)) pick = fresh;
         end
         if (pick != null) begin
           pick.state = LdOffered;
@@ -606,7 +729,10 @@ module gl_tb_core
       if (pa_offered[p]) continue;
       ld_pa_valid_o[p] <= 1'b0;
       if (pa_q[p].size() == 0 || pa_q[p][0].ready > cycle + 1) continue;
-      if (time_rng.chance(bubble_pct)) continue;
+      if (time_rng.chance(bubble_pct)) begin
+        chan_bubbles[ChanPa]++;
+        continue;
+      end
       pa_offered[p] = 1'b1;
       ld_pa_valid_o[p] <= 1'b1;
       ld_pa_o[p].cancel <= pa_q[p][0].cancel;
@@ -622,13 +748,110 @@ module gl_tb_core
       );
   endtask
 
+  // LINK SAMPLES
+  // Notices are sampled like the top's notice sink. The home's links have no stop, so a bubble
+  // there is a flit that could leave at a rising edge, with a credit held or arriving then, and
+  // did not. Whatever the cache sends is stable from the falling edge before.
+  always @(negedge clk_i) if (dut_rst_ni) sample_links();
+
+  function automatic void sample_links();
+    bit link_up = gl_tb_top.link_req && gl_tb_top.link_ack;
+    if (gl_tb_top.evn_valid && gl_tb_top.evn_stop) chan_bubbles[ChanNotice]++;
+    if (gl_tb_top.evn_valid && !gl_tb_top.evn_stop) chan_transfers[ChanNotice]++;
+
+    // outcome of the rising edge just passed
+    if (home_req_waiting && gl_tb_top.u_home.req_rx_cycle.size() != 0 &&
+        gl_tb_top.u_home.req_rx_cycle[0] == home_req_head)
+      chan_bubbles[ChanHomeReq]++;
+    if (home_req_arriving && gl_tb_top.u_home.req_rx_cycle.size() != 0) chan_bubbles[ChanHomeReq]++;
+    if (home_snp_waiting && !gl_tb_top.u_home.snp_valid_d) chan_bubbles[ChanHomeSnp]++;
+    if (home_rsp_waiting && !gl_tb_top.u_home.rsp_in_valid_d) chan_bubbles[ChanHomeRsp]++;
+    if (home_dat_waiting && !gl_tb_top.u_home.dat_in_valid_d) chan_bubbles[ChanHomeDat]++;
+    if (gl_tb_top.u_home.snp_valid_d) chan_transfers[ChanHomeSnp]++;
+    if (gl_tb_top.u_home.rsp_in_valid_d) chan_transfers[ChanHomeRsp]++;
+    if (gl_tb_top.u_home.dat_in_valid_d) chan_transfers[ChanHomeDat]++;
+    if (link_up && gl_tb_top.req_valid) chan_transfers[ChanHomeReq]++;
+
+    // what may leave at the next rising edge
+    begin
+      bit req_open = link_up && !gl_tb_top.u_home.hold_req && gl_tb_top.u_home.req_hold_until == 0;
+      home_req_waiting = req_open && gl_tb_top.u_home.req_rx_cycle.size() != 0;
+      home_req_arriving = req_open && gl_tb_top.u_home.req_rx_cycle.size() == 0 &&
+          gl_tb_top.req_valid;
+      if (home_req_waiting) home_req_head = gl_tb_top.u_home.req_rx_cycle[0];
+    end
+    home_snp_waiting = link_up && gl_tb_top.u_home.snp_q.size() != 0 &&
+        (gl_tb_top.u_home.credits[0] != 0 || gl_tb_top.snp_credit);
+    home_rsp_waiting = link_up && gl_tb_top.u_home.rsp_q.size() != 0 &&
+        (gl_tb_top.u_home.credits[1] != 0 || gl_tb_top.rsp_in_credit);
+    home_dat_waiting = link_up && gl_tb_top.u_home.dat_ready() >= 0 &&
+        (gl_tb_top.u_home.credits[2] != 0 || gl_tb_top.dat_in_credit) &&
+        !gl_tb_top.u_home.hold_dat;
+  endfunction
+
+  function automatic string chan_name(chan_e chan);
+    case (chan)
+      ChanRequest:  return "request";
+      ChanPa:       return "PA";
+      ChanResponse: return "response";
+      ChanStore:    return "store";
+      ChanNotice:   return "notice";
+      ChanHomeReq:  return "REQ";
+      ChanHomeSnp:  return "SNP";
+      ChanHomeRsp:  return "RSP in";
+      default:      return "DAT in";
+    endcase
+  endfunction
+
+  // A load-only program leaves the store channel, SNP and RSP in idle, so only the others must
+  // carry enough traffic to show bubbles.
+  function automatic bit chan_required(chan_e chan);
+    if (ordered_stores) return 1'b1;
+    return !(chan inside {ChanStore, ChanHomeSnp, ChanHomeRsp});
+  endfunction
+
+  function automatic void check_run();
+    string text = "";
+    chan_transfers[ChanStore] = gl_tb_top.u_store.transferred;
+    chan_bubbles[ChanStore]   = gl_tb_top.u_store.bubbles;
+    for (int c = 0; c < NumChans; c++) begin
+      string name = chan_name(chan_e'(c));
+      longint unsigned count = chan_bubbles[c];
+      text = {text, $sformatf(", %s %0d/%0d", name, count, chan_transfers[c])};
+      if (smooth && count != 0)
+        tb_error($sformatf("%0d bubbles on %s, expected none", count, name));
+      if (min_bubbles == 0 || !chan_required(chan_e'(c))) continue;
+      if (chan_transfers[c] < 4 * min_bubbles)
+        tb_error($sformatf("only %0d transfers on %s to show bubbles", chan_transfers[c], name));
+      else if (count < min_bubbles)
+        tb_error($sformatf("only %0d bubbles on %s, expected %0d", count, name, min_bubbles));
+    end
+    $display(
+        "[tb] equivalence: %0d final responses, %0d after a store to their word, %0d with every byte in stores not yet written back",
+        results.size(), dependent_loads, covered_loads);
+    $display("[tb] bubbles/transfers%s", text);
+    if (results.size() < min_responses)
+      tb_error($sformatf("%0d final responses, expected %0d", results.size(), min_responses));
+    if (kill_pct == 0 && results.size() != in_queue)
+      tb_error($sformatf("%0d loads drawn but %0d final responses", in_queue, results.size()));
+  endfunction
+
+  // line as the home holds it at the end, after the final sweep took every line back
+  function automatic line_data_t home_line(logic [LineW-1:0] line);
+    if (gl_tb_top.u_home.dir.exists(line)) return gl_tb_top.u_home.dir[line].mem;
+    return initial_line(line);
+  endfunction
+
   // response stream per port in program order, for transfer equivalence
   function automatic void write_trace();
     int fd;
     if (trace_file == "") return;
     fd = $fopen(trace_file, "w");
     foreach (results[seq]) $fdisplay(fd, "%s", results[seq]);
+    if (ordered_stores)
+      foreach (known_lines[line]) $fdisplay(fd, "memory %h %h", line, home_line(line));
     $fclose(fd);
+    check_run();
   endfunction
 
 endmodule

@@ -618,6 +618,133 @@
     end
   endtask
 
+  // R3: MISPREDICTED HIT MEETS A COMMITTED STORE
+  // The line is shared with a peer and the home leaves the store's Upgrade unread, so the store
+  // stays in the store buffer while loads to its word hit the line. Even rounds run with WP_EN 0.
+  // Odd rounds keep the predictor on and give each load the hash just written into the other
+  // line's way, which makes the prediction point at that way.
+  task automatic word_load(logic [LineW-1:0] line, int unsigned offset, gl_size_e size,
+                           output int latency);
+    u_core.script_offsets.push_back(int'(offset));
+    u_core.script_sizes.push_back(size);
+    core_load(line, 0, latency);
+  endtask
+
+  function automatic logic [VpnW-1:0] page_with_hash(logic [LineW-1:0] line,
+                                                     logic [UtagW-1:0] hash);
+    logic [VpnW-1:0] vpn;
+    vpn[15:8] = 8'(line[SetW+:8] + 8'h5b);
+    vpn[7:0]  = vpn[15:8] ^ hash;
+    return vpn;
+  endfunction
+
+  task automatic test_mispredict_forward(int unsigned rounds);
+    longint unsigned slow_forwarded = 0;
+    longint unsigned slow_forwarded_wp = 0;
+    longint unsigned loads = 0;
+    gl_size_e sizes[4] = '{SizeD, SizeW, SizeH, SizeB};
+    for (int r = 0; r < int'(rounds); r++) begin
+      bit wp_on = r % 2 == 1;
+      int unsigned set = (r * 5 + 2) % NumSets;
+      logic [LineW-1:0] line = directed_line(set, 1400 + r);
+      logic [LineW-1:0] other = directed_line(set, 1440 + r);
+      logic [2:0] word = 3'(r * 3);
+      logic [7:0] mask = (r % 4 < 2) ? 8'hff : 8'hf0;
+      longint unsigned start = cycle;
+      int latency;
+      reg_write(RegControl, wp_on ? ControlReset : ControlReset & ~64'h1);
+
+      // line in S beside a second line of the set
+      u_core.va_pages[line[LineW-1:SetW]] = page_with_hash(line, 8'(8'h20 + r));
+      u_core.va_pages[other[LineW-1:SetW]] = page_with_hash(other, 8'(8'h60 + r));
+      share_line(line);
+      core_load(other, 0, latency);
+      wait_until_quiet("after filling the other line");
+
+      // store held in the store buffer
+      u_home.hold_req = 1'b1;
+      store_now(line, word, mask);
+      while (!(u_home.req_rx.size() != 0 && u_home.req_rx[0].op == ReqUpgrade)) begin
+        @(posedge clk);
+        if (cycle > start + 4000) begin
+          tb_error($sformatf("no Upgrade for line %h after a store to it in S", line));
+          break;
+        end
+      end
+
+      // loads of every size across the stored word
+      for (int i = 0; i < 16; i++) begin
+        gl_size_e size = sizes[i % 4];
+        int unsigned bytes = 1 << int'(size);
+        int unsigned offset = (i / 4 * bytes) % 8;
+        logic [7:0] touched = 8'(((1 << bytes) - 1) << offset);
+        if (wp_on) begin
+          logic [UtagW-1:0] hash = 8'(8'h90 + r * 16 + i);
+          u_core.va_pages[other[LineW-1:SetW]] = page_with_hash(other, hash);
+          core_load(other, 0, latency);
+          u_core.va_pages[line[LineW-1:SetW]] = page_with_hash(line, hash);
+        end
+        word_load(line, {word, 3'(offset)}, size, latency);
+        loads++;
+        if (sb_empty) tb_error($sformatf("store to line %h left the store buffer early", line));
+        if (latency == 4 && (touched & mask) != 0) begin
+          slow_forwarded++;
+          if (wp_on) slow_forwarded_wp++;
+        end
+      end
+      u_home.hold_req = 1'b0;
+      wait_until_quiet("after loads beside a held store");
+    end
+    reg_write(RegControl, ControlReset);
+    $display("[tb] loads on the 4-cycle path that met forwarded bytes: %0d of %0d (%0d with WP_EN 1)",
+             slow_forwarded, loads, slow_forwarded_wp);
+    expect_at_least("mispredicted hits that met forwarded bytes", slow_forwarded, 1);
+  endtask
+
+  // R16: UPGRADING LINE IS NEVER A VICTIM
+  // The home grants the Upgrade but keeps its Comp back while misses fill every way of the set
+  // more than once. The line must still hit, and the Comp must then find it.
+  task automatic test_upgrade_line_not_victim(int unsigned rounds);
+    longint unsigned comps = u_home.upgrades_comp;
+    longint unsigned with_data = u_home.dirty_snoops;
+    reg_write(RegErrStatus, 64'hf);
+    for (int r = 0; r < int'(rounds); r++) begin
+      int unsigned set = (r * 7 + 5) % NumSets;
+      logic [LineW-1:0] line = directed_line(set, 1500 + r * 64);
+      logic [2:0] word = 3'(r);
+      longint unsigned start = cycle;
+      int latency;
+      share_line(line);
+      u_home.hold_comp = 1'b1;
+      store_now(line, word, (r % 2 == 0) ? 8'hff : 8'h30);
+      while (u_home.comp_held.size() == 0) begin
+        @(posedge clk);
+        if (cycle > start + 4000) begin
+          tb_error($sformatf("no Upgrade granted for line %h", line));
+          break;
+        end
+      end
+
+      // misses to the set pick victims around the pinned way
+      for (int i = 0; i < int'(Cfg.NumWays) + 3; i++)
+        core_load(directed_line(set, 1500 + r * 64 + 1 + i), i % NumPipes, latency);
+      core_load(line, 0, latency);
+      directed_checks++;
+      if (latency < 0 || latency > 4)
+        tb_error($sformatf("line %h with its Comp held did not hit (latency %0d)", line, latency));
+
+      u_home.hold_comp = 1'b0;
+      wait_until_quiet("after the held Comp");
+      word_load(line, {word, 3'b000}, SizeD, latency);
+      snoop_cache(line, SnpUnique);
+      wait_until_quiet("after taking the upgraded line");
+    end
+    reg_expect(RegErrStatus, 64'h0, "ERR_STATUS after Comps held past victim choices");
+    expect_at_least("Upgrades answered by Comp", u_home.upgrades_comp - comps, rounds);
+    expect_at_least("upgraded lines taken with their data", u_home.dirty_snoops - with_data,
+                    rounds);
+  endtask
+
   // DISPATCH
   // Each test runs in its own process, which keeps each one's inlined steps apart.
   bit directed_go;
@@ -647,6 +774,8 @@
   `GL_DIRECTED("protocol_error", test_protocol_error())
   `GL_DIRECTED("first_hit_predicted", test_first_hit_predicted(rounds, 1'b0, 1'b1); test_hit_latency())
   `GL_DIRECTED("hit_latency_wp_off", test_hit_latency_wp_off())
+  `GL_DIRECTED("mispredict_forward", test_mispredict_forward(rounds))
+  `GL_DIRECTED("upgrade_line_not_victim", test_upgrade_line_not_victim(rounds))
 
   task automatic test_hit_latency_wp_off();
     test_first_hit_predicted(1, 1'b0, 1'b0);
@@ -665,7 +794,8 @@
                        "comp_then_snoop_busy", "snoop_hits_queued_victim", "dirty_snoops_starved",
                        "registers",
                        "error_registers", "store_lost", "protocol_error", "first_hit_predicted",
-                       "hit_latency_wp_off"})) begin
+                       "hit_latency_wp_off", "mispredict_forward",
+                       "upgrade_line_not_victim"})) begin
       tb_error($sformatf("no directed test named %s", test));
       finish_test();
     end

@@ -108,7 +108,9 @@ module gl_tb_home
   gl_tb_pipe to_peer[MaxPeers];
   gl_tb_snoop dut_snoop[int];
   gl_tb_read dut_reads[int][$];  // txn -> reads waiting for CompAck, oldest first
-  logic [LineW-1:0] dut_wb[int];  // victim txn -> line
+  // A victim txn may carry a new WriteBack before the last one's data has arrived, so each
+  // txn keeps its lines owed data in WbGo order.
+  logic [LineW-1:0] dut_wb[int][$];  // victim txn -> lines owed data, oldest first
   line_data_t dut_wb_data[int];
   int dut_wb_beats[int];
   gl_req_flit_t req_rx[$];
@@ -160,11 +162,22 @@ module gl_tb_home
   // DIRECTED CONTROLS
   bit hold_req;  // the cache's REQ flits stay unread
   bit hold_dat;  // no CompData beat is sent
+  bit hold_comp;  // Comps to the cache wait here, other responses go on
+  gl_rsp_in_flit_t comp_held[$];
   bit victim_snoop;  // a peer reads the line of every WriteBack before the home takes it
   longint unsigned req_hold_until;
   tl_kind_e after_comp_kind;  // a peer request that follows every Comp to the cache
   bit after_comp;
   longint unsigned after_comp_fired;
+  bit hold_wb;  // WbGo and WbStale to the cache wait here, other responses go on
+  gl_rsp_in_flit_t wb_held[$];
+  int unsigned req_ops[logic [LineW-1:0]][8];
+  longint unsigned write_cleans;  // REQ flits of the cache per line and op
+  longint unsigned wb_end_cycle[logic [LineW-1:0]];  // last WbData complete or WbStale sent
+  line_data_t snoop_data_seen[logic [LineW-1:0]];  // data of the last dirty snoop answer
+  logic [LineW-1:0] wbstale_line[int];  // victim txn -> line of its WbStale
+  longint unsigned wbgo_cycle[int][$];  // victim txn -> cycles its WbGos reached the cache
+  longint unsigned wbgo_mark[int][$];  // the reference model's performed mark at each
   bit error_next_read;
   gl_rsp_in_flit_t stray_rsp[$];  // flits the cache does not expect, sent without bookkeeping  // the next read of the cache answered from memory gets the error flag
   // Outputs are driven from these and registered at the clock edge.
@@ -369,7 +382,8 @@ module gl_tb_home
         gl_rsp_in_flit_t flit;
         flit.op  = RspComp;
         flit.txn = TxnW'(req.id);
-        rsp_q.push_back(flit);
+        if (hold_comp) comp_held.push_back(flit);
+        else rsp_q.push_back(flit);
         set_dut_state(req.line, MoesiM);
         if (after_comp && peer_request(after_comp_kind, req.line)) after_comp_fired++;
       end else begin
@@ -465,9 +479,10 @@ module gl_tb_home
             gl_rsp_in_flit_t flit;
             flit.op  = RspWbGo;
             flit.txn = TxnW'(req.id);
-            rsp_q.push_back(flit);
-            dut_wb[req.id] = req.line;
-            dut_wb_beats[req.id] = 0;
+            if (hold_wb) wb_held.push_back(flit);
+            else rsp_q.push_back(flit);
+            if (!dut_wb.exists(req.id) || dut_wb[req.id].size() == 0) dut_wb_beats[req.id] = 0;
+            dut_wb[req.id].push_back(req.line);
           end else begin
             gl_tb_msg msg = new;
             msg.kind = TlWbGo;
@@ -480,7 +495,9 @@ module gl_tb_home
             flit.op = RspWbStale;
             wb_stale_sent++;
             flit.txn = TxnW'(req.id);
-            rsp_q.push_back(flit);
+            wbstale_line[req.id] = req.line;
+            if (hold_wb) wb_held.push_back(flit);
+            else rsp_q.push_back(flit);
           end else begin
             gl_tb_msg msg = new;
             msg.kind = TlWbStale;
@@ -601,6 +618,12 @@ module gl_tb_home
       end
     endcase
     tb_note(2, $sformatf("home: REQ op %0d txn %0d line %h", int'(flit.op), flit.txn, flit.line));
+    req_ops[flit.line][flit.op]++;
+    if (msg.kind == TlWriteClean) write_cleans++;
+    if (msg.kind inside {TlWriteBack, TlEvict})
+      gl_ref_line_event(64'(flit.line), int'(EvLeave), 64'(arrival));
+    if (msg.kind inside {TlReadShared, TlReadUnique, TlUpgrade})
+      gl_ref_line_event(64'(flit.line), int'(EvFetch), 64'(arrival));
     if (msg.kind inside {TlReadShared, TlReadUnique, TlUpgrade}) begin
       gl_tb_read read = new;
       // no two MSHRs on one line, no txn reused before its fill went out
@@ -657,6 +680,8 @@ module gl_tb_home
 
     // snoop response
     last_snp_resp = cycle;
+    if (dut_snoop.exists(id) && !dut_snoop[id].ghost)
+      gl_ref_line_event(64'(dut_snoop[id].line), int'(EvSnoopDone), 64'(cycle));
     if (gl_ref_msg_close(MsgSnpResp, id, 64'(cycle)) != 0) return;
     if (!dut_snoop.exists(id) || dut_snoop[id].answered) begin
       tb_error($sformatf("home: SnpResp for snoop %0d that is not open", id));
@@ -730,6 +755,7 @@ module gl_tb_home
     dut_snoop.delete(id);
     // data leaving the cache must be the line's latest value
     void'(gl_ref_cache_data(64'(rec.line), rec.data, 64'(cycle)));
+    snoop_data_seen[rec.line] = rec.data;
     dirty_snoops++;
     snoop_done(rec.line, 0, entry.state[0], 1'b1, rec.data);
   endfunction
@@ -756,25 +782,41 @@ module gl_tb_home
 
     // writeback data
     if (gl_ref_msg_close(MsgWbData, id, 64'(cycle)) != 0) return;
-    if (!dut_wb.exists(id)) begin
+    if (!dut_wb.exists(id) || dut_wb[id].size() == 0) begin
       tb_error($sformatf("home: WbData for txn %0d without WbGo", id));
       return;
     end
     dut_wb_data[id][flit.beat*BeatW+:BeatW] = flit.data;
     dut_wb_beats[id]++;
+    tb_note(2, $sformatf("home: WbData txn %0d beat %0d line %h", id, flit.beat, dut_wb[id][0]));
     if (dut_wb_beats[id] == NumBeats) begin
-      logic [LineW-1:0] line = dut_wb[id];
+      logic [LineW-1:0] line = dut_wb[id][0];
+      longint unsigned go_cycle = 0;
+      longint unsigned go_mark = 0;
       gl_tb_dir entry = get_dir(line);
-      void'(gl_ref_cache_data(64'(line), dut_wb_data[id], 64'(cycle)));
+      // A WriteClean's way may be written again once WbGo has read it, so its data holds the
+      // stores performed by the WbGo's arrival and maybe more.
+      if (wbgo_cycle.exists(id) && wbgo_cycle[id].size() != 0) begin
+        go_cycle = wbgo_cycle[id].pop_front();
+        go_mark  = wbgo_mark[id].pop_front();
+      end
+      if (entry.cur != null && entry.cur.req.kind == TlWriteClean && go_cycle != 0)
+        void'(gl_ref_cache_data_since(64'(line), dut_wb_data[id], 64'(cycle), go_mark, go_cycle));
+      else void'(gl_ref_cache_data(64'(line), dut_wb_data[id], 64'(cycle)));
+      wb_end_cycle[line] = cycle;
       wb_data_lines++;
       entry.mem = dut_wb_data[id];
       if (entry.cur != null && entry.cur.req.kind == TlWriteClean)
         set_dut_state(line, entry.state[0] == MoesiO ? MoesiS : MoesiE);
       else set_dut_state(line, MoesiI);
       finish(entry);
-      dut_wb.delete(id);
-      dut_wb_beats.delete(id);
+      void'(dut_wb[id].pop_front());
+      dut_wb_beats[id] = 0;
       dut_wb_data.delete(id);
+      if (dut_wb[id].size() == 0) begin
+        dut_wb.delete(id);
+        dut_wb_beats.delete(id);
+      end
     end
   endfunction
 
@@ -812,6 +854,37 @@ module gl_tb_home
     direct_snoops++;
     send_snoop(0, line, op);
     return 1'b1;
+  endfunction
+
+  // a snoop of the line is open at the cache or still owes its data
+  function automatic bit data_owed(logic [LineW-1:0] line);
+    foreach (dut_snoop[id])
+    if (!dut_snoop[id].ghost && dut_snoop[id].line == line &&
+        (!dut_snoop[id].answered || dut_snoop[id].beats_owed != 0))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // the directory's state of the cache's copy
+  function automatic gl_moesi_e dut_state(logic [LineW-1:0] line);
+    gl_tb_dir entry = get_dir(line);
+    return entry.state[0];
+  endfunction
+
+  function automatic int unsigned req_count(logic [LineW-1:0] line, gl_req_op_e op);
+    if (!req_ops.exists(line)) return 0;
+    return req_ops[line][op];
+  endfunction
+
+  // an Evict or WriteBack of the line from the cache that the home has not applied yet
+  function automatic bit leave_queued(logic [LineW-1:0] line);
+    foreach (req_rx[i])
+    if (req_rx[i].line == line && req_rx[i].op inside {ReqEvict, ReqWriteBack}) return 1'b1;
+    if (dir.exists(line))
+      foreach (dir[line].q[i])
+      if (dir[line].q[i].agent == 0 && dir[line].q[i].kind inside {TlEvict, TlWriteBack})
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   // lines the directory lists for the cache, for the final sweep
@@ -864,10 +937,14 @@ module gl_tb_home
     dut_wb.delete();
     dut_wb_beats.delete();
     dut_wb_data.delete();
+    wbgo_cycle.delete();
+    wbgo_mark.delete();
     req_rx.delete();
     req_rx_cycle.delete();
     snp_q.delete();
     rsp_q.delete();
+    comp_held.delete();
+    wb_held.delete();
     dat_q.delete();
     dat_slot.delete();
     for (int i = 0; i < 3; i++) begin
@@ -954,7 +1031,8 @@ module gl_tb_home
   endfunction
 
   function automatic bit idle();
-    if (req_rx.size() != 0 || snp_q.size() != 0 || rsp_q.size() != 0 || dat_q.size() != 0)
+    if (req_rx.size() != 0 || snp_q.size() != 0 || rsp_q.size() != 0 || dat_q.size() != 0 ||
+        comp_held.size() != 0 || wb_held.size() != 0)
       return 1'b0;
     if (dut_snoop.size() != 0 || dut_reads.size() != 0 || dut_wb.size() != 0) return 1'b0;
     foreach (dir[line]) if (dir[line].cur != null || dir[line].q.size() != 0) return 1'b0;
@@ -1099,6 +1177,8 @@ module gl_tb_home
       req_hold_until = cycle + 40;
       void'(peer_request(TlReadUnique, req_rx[0].line));
     end
+    while (!hold_comp && comp_held.size() != 0) rsp_q.push_back(comp_held.pop_front());
+    while (!hold_wb && wb_held.size() != 0) rsp_q.push_back(wb_held.pop_front());
     if (req_rx.size() != 0 && !hold_req && cycle >= req_hold_until && !rng.chance(bubble_pct)) begin
       if (req_rx[0].op == ReqWriteBack) req_hold_until = 0;
       dut_request(req_rx.pop_front(), req_rx_cycle.pop_front());
@@ -1139,7 +1219,11 @@ module gl_tb_home
         snp_valid_d <= 1'b1;
         snp_flit_d  <= flit;
         gl_ref_msg_open(MsgSnpResp, int'(flit.snp_id), 1, 1, 64'(cycle + 1));
-        if (dut_snoop.exists(int'(flit.snp_id))) dut_snoop[int'(flit.snp_id)].sent = cycle + 1;
+        if (dut_snoop.exists(int'(flit.snp_id))) begin
+          dut_snoop[int'(flit.snp_id)].sent = cycle + 1;
+          if (!dut_snoop[int'(flit.snp_id)].ghost)
+            gl_ref_line_event(64'(flit.line), int'(EvSnoopIn), 64'(cycle + 1));
+        end
       end
       if (rsp_q.size() == 0 && stray_rsp.size() != 0 && credits[1] != 0) begin
         credits[1]--;
@@ -1154,8 +1238,13 @@ module gl_tb_home
           gl_ref_msg_arm(MsgReadAck, int'(flit.txn), 64'(cycle + 1));
           data_sent(int'(flit.txn));
         end
-        if (flit.op == RspWbGo)
+        if (flit.op == RspWbStale && wbstale_line.exists(int'(flit.txn)))
+          wb_end_cycle[wbstale_line[int'(flit.txn)]] = cycle + 1;
+        if (flit.op == RspWbGo) begin
           gl_ref_msg_open(MsgWbData, int'(flit.txn), NumBeats, 1, 64'(cycle + 1));
+          wbgo_cycle[int'(flit.txn)].push_back(cycle + 1);
+          wbgo_mark[int'(flit.txn)].push_back(gl_ref_performed_mark());
+        end
       end
       if (dat_ready() >= 0 && credits[2] == 0) beats_without_credit++;
       if (dat_ready() >= 0 && credits[2] != 0 && !hold_dat && !rng.chance(bubble_pct)) begin

@@ -118,6 +118,51 @@ package gl_tb_pkg;
     input longint cycle
   );
 
+  import "DPI-C" function int gl_ref_cache_data_since(
+    input longint                line,
+    input bit     [LineBits-1:0] data,
+    input longint                cycle,
+    input longint                sb_mark,
+    input longint                since
+  );
+  import "DPI-C" function longint gl_ref_performed_mark();
+  import "DPI-C" function void gl_ref_amo_request(
+    input int     id,
+    input int     op,
+    input int     dword,
+    input longint pa,
+    input longint operand,
+    input int     hold,
+    input longint cycle
+  );
+  import "DPI-C" function int gl_ref_amo_response(
+    input int     id,
+    input int     status,
+    input longint data,
+    input longint cycle
+  );
+  import "DPI-C" function void gl_ref_amo_reset(input longint cycle);
+  import "DPI-C" function void gl_ref_amo_owed(input int owed);
+  import "DPI-C" function void gl_ref_line_event(
+    input longint line,
+    input int     kind,
+    input longint cycle
+  );
+  import "DPI-C" function int gl_ref_flush_done(
+    input longint start,
+    input longint cycle
+  );
+
+  // events on a line that can clear the reservation
+  typedef enum int {
+    EvSnoopIn   = 0,
+    EvSnoopDone = 1,
+    EvLeave     = 2,
+    EvFetch     = 3,
+    EvFlush     = 4,
+    EvReset     = 5
+  } ref_event_e;
+
   typedef enum int {
     MsgReadData = 0,
     MsgReadAck  = 1,
@@ -279,6 +324,18 @@ package gl_tb_pkg;
     endcase
   endfunction
 
+  // one atomic of the core, from its offer to its response
+  class gl_tb_amo_item;
+    gl_amo_req_t     req;
+    longint unsigned offered;
+    longint unsigned sent;  // request transfer, 0 before it
+    longint unsigned answered;
+    gl_amo_rsp_t     rsp;
+    bit              done;
+    bit              lost;  // a reset took it with no response
+    int              bad;  // reference model errors found at its response
+  endclass
+
   // PEER CACHE
   // A transaction-level cache that loads, stores and evicts few lines, answers snoops by the
   // protocol's rules and checks every copy it holds against the reference model.
@@ -301,6 +358,19 @@ package gl_tb_pkg;
     int unsigned max_delay;
     longint unsigned stores;
     longint unsigned loads;
+
+    // LR/SC lock loop on one word: taken while bit 0 is set
+    bit lock_mode;
+    logic [LineW-1:0] lock_line;
+    logic [2:0] lock_word;
+    int unsigned lock_wait;  // cycles between the peer's LR and its SC
+    int unsigned lock_keep;  // cycles the lock is held
+    bit lock_held;
+    bit lock_reserved;
+    bit lock_stop;  // let the lock go and take it no more
+    longint unsigned lock_due;
+    longint unsigned lock_acquired;
+    longint unsigned lock_sc_failed;
 
     function new(int agent_index, longint unsigned seed, gl_tb_pipe pipe);
       agent = agent_index;
@@ -347,11 +417,71 @@ package gl_tb_pkg;
       return 1'b1;
     endfunction
 
+    // a fresh word for the lock with bit 0 as given
+    function logic [63:0] lock_value(bit taken);
+      logic [63:0] value;
+      do
+      value = gl_ref_fresh(64'(lock_line), int'(lock_word), rng.next());
+      while (value[0] != taken);
+      return value;
+    endfunction
+
+    function void write_word(logic [LineW-1:0] line, logic [2:0] word, logic [63:0] value);
+      void'(gl_ref_check_copy(agent, 64'(line), data[line], 64'(cycle)));
+      data[line][word*64+:64] = value;
+      if (get_state(line) == MoesiE) set_state(line, MoesiM);
+      gl_ref_version(64'(line), data[line], 64'(cycle));
+      stores++;
+    endfunction
+
+    // One step of the lock loop. The LR is the moment the peer holds the line unique and sees the
+    // lock free, and the SC succeeds only if the line stayed unique for the whole wait.
+    function void lock_step();
+      gl_moesi_e now = get_state(lock_line);
+      bit unique_held = now == MoesiE || now == MoesiM;
+      if (pending.exists(lock_line) || wb_open.exists(lock_line) || cycle < lock_due) return;
+      if (!unique_held) begin
+        if (lock_stop && !lock_held) return;
+        if (lock_reserved) lock_sc_failed++;
+        lock_reserved = 1'b0;
+        if (num_open < max_open) begin
+          pending[lock_line] = 1'b1;
+          num_open++;
+          send(now == MoesiI ? TlReadUnique : TlUpgrade, lock_line, 1'b0, '0);
+        end
+        return;
+      end
+      if (lock_held) begin
+        write_word(lock_line, lock_word, lock_value(1'b0));
+        lock_held = 1'b0;
+        lock_due  = cycle + 1 + rng.below(4 * lock_keep + 1);
+      end else if (lock_stop) begin
+        lock_reserved = 1'b0;
+      end else if (!lock_reserved) begin
+        if (data[lock_line][lock_word*64] == 1'b0) begin
+          lock_reserved = 1'b1;
+          lock_due = cycle + lock_wait;
+        end else begin
+          lock_due = cycle + 1 + rng.below(lock_keep + 1);
+        end
+      end else begin
+        lock_reserved = 1'b0;
+        write_word(lock_line, lock_word, lock_value(1'b1));
+        lock_held = 1'b1;
+        lock_acquired++;
+        lock_due = cycle + 1 + rng.below(lock_keep + 1);
+      end
+    endfunction
+
     // one cycle of traffic
     function void step();
       logic [LineW-1:0] line;
       gl_moesi_e now;
       int unsigned choice;
+      if (lock_mode) begin
+        lock_step();
+        return;
+      end
       if (pool.size() == 0 || !rng.chance(active_pct)) return;
       line = pool[rng.below(pool.size())];
       if (pending.exists(line) || wb_open.exists(line)) return;

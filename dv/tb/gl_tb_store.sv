@@ -20,6 +20,7 @@ module gl_tb_store
     logic [      7:0] mask;
     logic [     63:0] data;
     int               index;  // the reference model's number, -1 for a misaligned mask
+    bit               sent;
   endclass
 
   // SETTINGS
@@ -28,6 +29,7 @@ module gl_tb_store
   int unsigned store_pct;  // chance per cycle of a new store
   int unsigned bubble_pct;
   int unsigned misalign_pct;
+  bit ordered;  // the whole program is drawn before traffic and the core model releases it
 
   // STATE
   gl_tb_rng plan_rng;
@@ -35,6 +37,8 @@ module gl_tb_store
   logic [LineW-1:0] pool[$];
   gl_tb_store_item script[$];
   gl_tb_store_item offer;
+  gl_tb_store_item planned[$];
+  int unsigned next_store;  // first store of the program not yet offered
   bit traffic;
   bit paused;
   bit was_reset;
@@ -46,6 +50,7 @@ module gl_tb_store
   longint unsigned transferred;
   longint unsigned misaligned_sent;
   longint unsigned stop_cycles;
+  longint unsigned bubbles;  // cycles a released store was held back
   longint unsigned empty_rises;
   longint unsigned last_transfer_cycle;
   longint unsigned offer_cycle;
@@ -58,6 +63,7 @@ module gl_tb_store
     if (!$value$plusargs("store_pct=%d", store_pct)) store_pct = 30;
     if (!$value$plusargs("store_bubble_pct=%d", bubble_pct)) bubble_pct = 0;
     if (!$value$plusargs("st_misalign_pct=%d", misalign_pct)) misalign_pct = 0;
+    ordered = $test$plusargs("ordered_stores");
     plan_rng = new(seed, 20);
     time_rng = new(seed, 21);
     offer = null;
@@ -113,7 +119,33 @@ module gl_tb_store
   endfunction
 
   function automatic bit done();
-    return offer == null && script.size() == 0 && (!traffic || drawn >= num_stores);
+    return offer == null && script.size() == 0 && (!traffic || drawn >= num_stores) &&
+        next_store >= planned.size();
+  endfunction
+
+  // ORDERED PROGRAM
+  // Every store is drawn and offered to the reference model before any traffic, so its data
+  // does not depend on which stores were live when it was drawn.
+  function automatic void plan_program();
+    if (!ordered || planned.size() != 0 || num_stores == 0) return;
+    while (drawn < num_stores) planned.push_back(draw());
+  endfunction
+
+  function automatic int unsigned program_size();
+    return planned.size();
+  endfunction
+
+  // PA[55:3] of a store, and whether it can change memory at all
+  function automatic logic [LineW+2:0] program_word(int unsigned index);
+    return {planned[index].line, planned[index].word};
+  endfunction
+
+  function automatic bit program_effective(int unsigned index);
+    return planned[index].index >= 0;
+  endfunction
+
+  function automatic bit program_sent(int unsigned index);
+    return planned[index].sent;
   endfunction
 
   always @(posedge clk_i) step();
@@ -172,6 +204,7 @@ module gl_tb_store
               offer.mask,
               offer.data
               ));
+      offer.sent = 1'b1;
       offer = null;
     end
     aligned_last_edge = aligned_now;
@@ -181,6 +214,12 @@ module gl_tb_store
       st_valid_o <= 1'b0;
       if (script.size() != 0) begin
         offer = script.pop_front();
+      end else if (ordered) begin
+        plan_program();
+        if (traffic && !paused && next_store < gl_tb_top.u_core.stores_released()) begin
+          if (time_rng.chance(bubble_pct)) bubbles++;
+          else offer = planned[next_store++];
+        end
       end else if (traffic && !paused && drawn < num_stores && pool.size() != 0 && !time_rng.chance(
               bubble_pct
           ) && time_rng.chance(

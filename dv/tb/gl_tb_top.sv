@@ -197,10 +197,27 @@ module gl_tb_top
   );
 
   // ATOMICS
-  // Atomics are not built, so their request stays idle and the checks below expect stop.
-  assign amo_req_valid = 1'b0;
-  assign amo_req       = '0;
-  assign amo_rsp_stop  = 1'b0;
+  logic amo_hold_stores;
+  logic store_idle;
+  bit   quiesce_stores;  // a pause holds new stores back
+
+  gl_tb_amo u_amo (
+    .clk_i          (clk),
+    .dut_rst_ni     (rst_n),
+    .store_idle_i   (store_idle),
+    .hold_stores_o  (amo_hold_stores),
+    .amo_req_valid_o(amo_req_valid),
+    .amo_req_o      (amo_req),
+    .amo_req_stop_i (amo_req_stop),
+    .amo_rsp_valid_i(amo_rsp_valid),
+    .amo_rsp_i      (amo_rsp),
+    .amo_rsp_stop_o (amo_rsp_stop)
+  );
+
+  always @(negedge clk) begin
+    store_idle = u_store.offer == null && u_store.script.size() == 0 && !st_valid;
+    u_store.paused = quiesce_stores || amo_hold_stores;
+  end
 
   // REGISTER CHANNEL
   logic        reg_valid_q = 1'b0;
@@ -260,6 +277,7 @@ module gl_tb_top
       end
     end
     rsp = reg_answers.pop_front();
+    if (write && addr == 8'h08 && !rsp.error) u_amo.lr_hold = (wdata[12:8] > 16) ? 16 : wdata[12:8];
   endtask
 
   function automatic logic [RegW-1:0] reg_expect_id();
@@ -294,12 +312,14 @@ module gl_tb_top
   endtask
 
   // EVICTION NOTICE SINK
-  int unsigned     evn_stop_pct;
+  int unsigned evn_stop_pct;
   longint unsigned notices;
 
-  bit              all_lines_seen;
+  bit all_lines_seen;
   longint unsigned snoop_notices;
-  int unsigned     replace_notices[logic [LineW-1:0]];
+  int unsigned replace_notices[logic [LineW-1:0]];
+  int unsigned maint_notices[logic [LineW-1:0]];
+  longint unsigned maint_started;  // CBO flush or inval and flush-all requests so far
 
   // Notices are counted at the falling edge, ahead of the load responses of the same cycle,
   // because a response in the notice's own cycle does not come before it.
@@ -320,11 +340,14 @@ module gl_tb_top
           replace_notices[evn.line]++;
         end else if (evn.cause == EvnSnoop) begin
           snoop_notices++;
+        end else if (evn.cause == EvnMaint) begin
+          if (!maint_notices.exists(evn.line)) maint_notices[evn.line] = 0;
+          maint_notices[evn.line]++;
+          if (maint_started == 0)
+            tb_error($sformatf(
+                     "eviction notice EvnMaint for line %h with no CBO or flush-all", evn.line));
         end else begin
-          tb_error($sformatf(
-                   "eviction notice cause %0d for line %h with no CBO or flush-all",
-                   int'(evn.cause),
-                   evn.line
+          tb_error($sformatf("eviction notice with cause %0d for line %h", int'(evn.cause), evn.line
                    ));
         end
       end
@@ -341,6 +364,7 @@ module gl_tb_top
   // PORT CHECKS
   bit                        store_port;  // the test needs the store channel
   bit                        reg_port;  // the test needs the register channel
+  bit                        amo_port;  // the test needs the atomic channel
 
   logic       [NumPipes-1:0] rsp_held;
   gl_ld_rsp_t [NumPipes-1:0] rsp_last;
@@ -367,8 +391,8 @@ module gl_tb_top
       if (!rst_was_high && reg_port && reg_req_stop)
         tb_error("the register channel is stopped in the first cycle after reset");
       if (!rst_was_high && !sb_empty) tb_error("sb_empty_o is low in the first cycle after reset");
-      if (!amo_req_stop) tb_error("atomic channel accepts, but atomics are not built");
-      if (amo_rsp_valid) tb_error("atomic response without request");
+      if (!rst_was_high && amo_port && amo_req_stop)
+        tb_error("the atomic channel is stopped in the first cycle after reset");
 
       // persistence of valid and data until the transfer
       for (int p = 0; p < NumPipes; p++) begin
@@ -493,6 +517,18 @@ module gl_tb_top
         "[tb] home: %0d reads, %0d fills, %0d error fills, %0d snoops, %0d teardowns, %0d lines lost, %0d notices",
         u_home.dut_reads_seen, u_home.dut_fills, u_home.error_fills, u_home.snoops_sent,
         u_home.teardowns, u_home.lost_lines, notices);
+    if (u_amo.sent != 0 || num_atomics != 0)
+      $display(
+          "[tb] atomics: %0d sent, %0d answered, %0d ERROR, %0d lost to resets, %0d cycles stopped, %0d flush-alls",
+          u_amo.sent,
+          u_amo.answered,
+          u_amo.errors_seen,
+          u_amo.lost,
+          u_amo.stop_cycles,
+          flushes_done
+      );
+    if (complete && num_atomics != 0 && u_amo.answered + u_amo.lost < num_atomics)
+      tb_error($sformatf("only %0d of %0d atomics answered", u_amo.answered, num_atomics));
     if (u_core.errors_seen < min_errors)
       tb_error($sformatf(
                "expected at least %0d ERROR responses, saw %0d", min_errors, u_core.errors_seen));
@@ -529,22 +565,28 @@ module gl_tb_top
   function automatic void check_notices();
     bool_exact : begin
       bit exact = !all_lines_seen && u_home.teardowns == 0;
-      foreach (replace_notices[line]) begin
+      int unsigned left_notices[logic [LineW-1:0]];
+      foreach (replace_notices[line]) left_notices[line] = replace_notices[line];
+      foreach (maint_notices[line]) begin
+        if (!left_notices.exists(line)) left_notices[line] = 0;
+        left_notices[line] += maint_notices[line];
+      end
+      foreach (left_notices[line]) begin
         int unsigned sent = u_home.evicted.exists(line) ? u_home.evicted[line] : 0;
-        if (replace_notices[line] > sent)
+        if (left_notices[line] > sent)
           tb_error($sformatf(
-                   "%0d replacement notices for line %h, which left %0d times",
-                   replace_notices[line],
+                   "%0d replacement and maintenance notices for line %h, which left %0d times",
+                   left_notices[line],
                    line,
                    sent
                    ));
       end
       if (exact) begin
         foreach (u_home.evicted[line]) begin
-          int unsigned seen = replace_notices.exists(line) ? replace_notices[line] : 0;
+          int unsigned seen = left_notices.exists(line) ? left_notices[line] : 0;
           if (seen != u_home.evicted[line])
             tb_error($sformatf(
-                     "line %h left %0d times with %0d replacement notices",
+                     "line %h left %0d times with %0d replacement and maintenance notices",
                      line,
                      u_home.evicted[line],
                      seen
@@ -676,7 +718,7 @@ module gl_tb_top
       longint unsigned start;
       while (u_core.in_queue < mark) @(posedge clk);
       u_core.paused = 1'b1;
-      u_store.paused = 1'b1;
+      quiesce_stores = 1'b1;
       peer_traffic = 1'b0;
       ghosts = u_home.ghost_period;
       u_home.ghost_period = 0;
@@ -696,7 +738,7 @@ module gl_tb_top
         peer_traffic = (u_home.num_peers != 0);
       end
       u_core.paused  = 1'b0;
-      u_store.paused = 1'b0;
+      quiesce_stores = 1'b0;
       mark += quiesce_every;
     end
   endtask
@@ -830,6 +872,12 @@ module gl_tb_top
     if (!$value$plusargs("min_probes_full=%d", min_probes_full)) min_probes_full = 0;
     if (!$value$plusargs("quiesce_every=%d", quiesce_every)) quiesce_every = 0;
     directed = $test$plusargs("directed");
+    if (!$value$plusargs("atomics=%d", num_atomics)) num_atomics = 0;
+    if (!$value$plusargs("atomic_gap=%d", atomic_gap)) atomic_gap = 20;
+    if (!$value$plusargs("flush_every=%d", flush_every)) flush_every = 0;
+    if (!$value$plusargs("bad_atomic_pct=%d", bad_atomic_pct)) bad_atomic_pct = 0;
+    if (!$value$plusargs("lrsc_pct=%d", lrsc_pct)) lrsc_pct = 25;
+    if (!$value$plusargs("cbo_pct=%d", cbo_pct)) cbo_pct = 20;
     starve_notices = $test$plusargs("starve_notices");
     void'($urandom(int'(seed)));
     gl_ref_init(MaxAgents, int'(verbosity));
@@ -845,6 +893,7 @@ module gl_tb_top
     build_pool();
     store_port = $test$plusargs("store_port") || u_store.num_stores != 0;
     reg_port   = $test$plusargs("reg_port");
+    amo_port   = $test$plusargs("amo_port");
     if (!$value$plusargs("store_lines=%d", store_lines)) store_lines = 0;
     if (!$value$plusargs("reg_stop_pct=%d", reg_stop_pct)) reg_stop_pct = 0;
     u_home.victim_snoop = $test$plusargs("victim_snoop");
@@ -888,6 +937,11 @@ module gl_tb_top
     if (quiesce_every != 0) begin
       fork
         quiesce_loop();
+      join_none
+    end
+    if (num_atomics != 0) begin
+      fork
+        amo_traffic();
       join_none
     end
 
@@ -959,10 +1013,14 @@ module gl_tb_top
       reset_cache(reset_len);
     end
 
-    if (directed) run_directed();
+    if (directed) begin
+      if (amo_test(test)) run_directed_amo();
+      else run_directed();
+    end
 
     // drain
-    while (!(u_core.in_queue >= u_core.num_loads && u_core.done() && u_store.done())) begin
+    while (!(u_core.in_queue >= u_core.num_loads && u_core.done() && u_store.done() &&
+             (num_atomics == 0 || (atomics_drawn && u_amo.done())))) begin
       @(posedge clk);
       check_watchdog();
     end
@@ -1007,5 +1065,6 @@ module gl_tb_top
   end
 
   `include "gl_tb_directed.svh"
+  `include "gl_tb_directed_amo.svh"
 
 endmodule
