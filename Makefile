@@ -111,13 +111,22 @@ format-check:
 	done; exit $$status
 
 # MUTANTS
-# A unit's rows run once its own tests pass; see dv/mutants/table.tsv.
-MUTANT_UNITS ?= cells mshr fab coh st_buf
-MUTANT_JOBS  ?= 2
+# A unit's rows run once its own tests pass; see dv/mutants/table.tsv. The
+# units in MUTANT_UNITS_TOP are tested only at the top level, so each of their
+# rows builds the whole top-level testbench, about ten minutes on two cores.
+# make ci runs the rows of the units with testbenches of their own, and
+# make mutants-all runs every row.
+MUTANT_UNITS     ?= cells mshr fab coh st_buf
+MUTANT_UNITS_TOP := ld_pipe tag_arr data_arr amo
+MUTANT_JOBS      ?= 2
 
-.PHONY: mutants
+.PHONY: mutants mutants-all
 mutants:
 	scripts/mutants_run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --work $(OUT)/mutants
+
+mutants-all:
+	scripts/mutants_run.py --units "$(MUTANT_UNITS) $(MUTANT_UNITS_TOP)" --jobs $(MUTANT_JOBS) \
+	  --work $(OUT)/mutants
 
 # SYNTHESIS
 # Each build goes through the OpenROAD flow's synthesis for ASAP7, and
