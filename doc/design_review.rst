@@ -10,9 +10,8 @@ finding when the model checks its rule. Where a switch is named, the model
 with that rule switched off finds the failing case (see the chapters "Fabric
 protocol", section "Model findings", and "State pipe", section
 "Counterexamples"). Tests named ``top_*`` run in the top-level testbench
-in both builds, names starting with ``coh_``, ``mshr_`` or ``fab_`` are unit
-tests, and a bare name is a directed test that is planned but not yet written
-because the store buffer, the atomic unit or the flush walker is not built.
+in both builds, and names starting with ``coh_``, ``mshr_`` or ``fab_`` are
+unit tests.
 
 .. list-table::
    :header-rows: 1
@@ -33,8 +32,11 @@ because the store buffer, the atomic unit or the flush walker is not built.
      - T1 locks the line when it grants a store, until the bank write has
        landed. Snoops, victim choice, CBOs and the flush walker skip a locked
        line.
-     - State pipe model run, switch ``LockLine``. Unit test ``coh_lock_wait``.
-       The top-level store drain test is not yet written.
+     - State pipe model run, switch ``LockLine``. Unit tests
+       ``coh_lock_wait``, ``coh_store_snoop_race`` and
+       ``coh_store_victim_lock``. ``top_*_store_meets_snpunique`` (the snoop
+       from 4 cycles before to 15 cycles after the store) and
+       ``top_*_install_meets_store_lock``.
    * - R2
      - Between a line's last beat and its install, a load to the line misses
        the tags, finds no MSHR and sends a second ReadShared, so two ways end
@@ -50,7 +52,12 @@ because the store buffer, the atomic unit or the flush walker is not built.
        store's bytes.
      - high
      - S2 registers the forwarded bytes and mask, and S3 merges them.
-     - not yet covered (store buffer not built)
+     - ``top_*_mispredict_forward``, which holds a store's Upgrade so the
+       store stays in the store buffer while loads to its word hit, with
+       ``WP_EN`` 0 and with the micro-tag trained to another way. It fails
+       when no load on the 4-cycle path met the store's bytes.
+       ``top_*_stores_random`` checks every load against the reference
+       model, forwarded bytes included.
    * - R4
      - An LR opens its hold window, a SnpUnique to the line waits at T0 with
        top priority, and the SC queues behind it. The window runs out and the
@@ -59,8 +66,11 @@ because the store buffer, the atomic unit or the flush walker is not built.
      - A snoop that meets a locked or held line moves to a snoop wait slot,
        and T0 keeps admitting other operations, so the SC can close the
        window.
-     - State pipe model run, switch ``HoldLine``. The top-level LR and SC test
-       is not yet written.
+     - State pipe model run, switch ``HoldLine``. ``top_*_lr_sc_contend``, in
+       which a peer runs its own LR/SC loop on the same lock and each loop must
+       end within 5,000 cycles, and ``top_*_lr_sc_snoop`` (SC after a snoop,
+       inside and after the window). Unit test ``coh_amo_sc_snoop`` (an SC
+       admitted while a snoop waits on its held line).
    * - R5
      - Comp for an Upgrade arrives and CompAck leaves at once while the
        write of M still waits at T0. A snoop for another requester is then
@@ -68,8 +78,8 @@ because the store buffer, the atomic unit or the flush walker is not built.
        exist.
      - high
      - CompAck for a Comp is sent only after the state pipe has written M.
-     - Protocol model run, switch ``AckAfterWrite``. Directed test
-       ``comp_then_snoop_before_m``.
+     - Protocol model run, switch ``AckAfterWrite``.
+       ``top_*_comp_then_snoop_busy``.
    * - R6
      - The cache is reset with every MSHR busy while the home runs on. Old
        CompData matches new MSHRs, the home keeps lines busy for ever,
@@ -79,9 +89,9 @@ because the store buffer, the atomic unit or the flush walker is not built.
        transactions, removes it as holder, discards its flits and clears its
        credits before it drops the acknowledge. Traffic restarts after a new
        handshake.
-     - ``top_*_reset_busy``, ``top_*_reset_busy_short``, ``top_*_link_reset``.
-       No victim waits at reset yet, because the cache holds no dirty line
-       without stores.
+     - ``top_*_reset_busy``, ``top_*_reset_busy_short``, ``top_*_link_reset``,
+       and ``top_*_stores_reset`` and ``top_*_stores_reset_short``, which reset
+       the cache in the middle of store traffic.
    * - R7
      - A request stalled in S1 is killed while its PA beat waits in the PA
        buffer or has not arrived. The next request pairs with the stale PA and
@@ -101,8 +111,11 @@ because the store buffer, the atomic unit or the flush walker is not built.
        in its way, marked as owing, until a buffer line frees. A full notice
        queue collapses into one all-lines notice. No lock or window opens
        while a snoop waits.
-     - ``top_*_snoop_bound`` (without dirty snoops, which need stores), unit
-       tests ``coh_owed_data`` and ``coh_notice_overflow``.
+     - ``top_*_snoop_bound``, ``top_*_dirty_snoop_bound`` and
+       ``top_*_dirty_snoops_starved``, unit tests ``coh_owed_data`` and
+       ``coh_notice_overflow``. Chained LR windows have no test that checks
+       the 32-cycle bound. The random atomic tests run LRs among snoops but
+       do not check it.
    * - R9
      - A CBO clean sends WriteClean and leaves the line in the array. The line
        is evicted before WbGo, so the data is gone at WbGo, the home keeps the
@@ -111,8 +124,10 @@ because the store buffer, the atomic unit or the flush walker is not built.
      - WriteClean takes a victim buffer entry that pins its way until WbGo or
        WbStale. A snoop that takes the line first marks the entry stale.
      - Protocol model run for the snoop that makes the entry stale, switch
-       ``StaleCleanPin``, directed test ``writeclean_meets_snpunique``. The
-       eviction before WbGo is not yet covered.
+       ``StaleCleanPin``. ``top_*_cbo_clean_pin`` (CBO clean of M and O lines
+       with WbGo held, then conflict misses to the set, a flush-all and a
+       snoop before WbGo). Unit tests ``coh_amo_clean_pinned`` and
+       ``coh_amo_clean_stale``.
    * - R10
      - Flush-all starts with a miss in flight. The fill installs after the
        walker has passed its set, and the busy bit clears with the line valid
@@ -120,7 +135,10 @@ because the store buffer, the atomic unit or the flush walker is not built.
      - medium
      - The walk starts only when the store buffer, the pipes, the MSHRs and
        the fill buffer are empty.
-     - not yet covered (flush-all not built)
+     - ``top_*_flush_all`` (flush-all started with loads, store misses and
+       an AMO in flight; every line I at the home at the end, one ``EvnMaint``
+       notice per line that left) and the flush-alls of
+       ``top_*_amo_random_*``.
    * - R11
      - At the streaming rate DAT in carries 0.744 beats a cycle, but two
        receive entries on a four-to-five-cycle credit loop give only 0.4 to
@@ -139,8 +157,8 @@ because the store buffer, the atomic unit or the flush walker is not built.
        operation in T1 on the set of the one in T2 returns to T0 and reads
        again.
      - State pipe model run, switches ``RowStall`` and ``SameSetReturn``.
-       Unit test ``coh_same_set``. ``top_*_same_set_stream`` and
-       ``top_*_same_set_snoop_flood``.
+       Unit test ``coh_same_set``. ``top_*_same_set_stream``,
+       ``top_*_same_set_snoop_flood`` and ``top_*_same_set_stores``.
    * - R13
      - The MSHR loop was counted as 43 cycles, but a tag write that steals the
        S1 read or a registered hand-off to REQ adds one or two, giving 0.356
@@ -177,8 +195,8 @@ because the store buffer, the atomic unit or the flush walker is not built.
        the flush walker takes it, until Comp has been written or a snoop has
        removed the line.
      - Protocol model run, switch ``UpgradePin``. Unit test
-       ``coh_upgrade_not_victim``. Directed test
-       ``upgrade_line_not_victim``.
+       ``coh_upgrade_not_victim``. ``top_*_upgrade_line_not_victim``, in
+       which the home holds the Comp while misses fill every way of the set.
    * - R17
      - Two misses to one line both wait in the pending-miss queue and each
        takes an MSHR, so the line is fetched twice.

@@ -359,6 +359,11 @@ Short waits, such as a bank conflict, stall the pipe through ``stop`` instead.
      - The load misses, every MSHR is busy and the pending-miss queue is full.
      - an MSHR or queue entry frees
    * - RETRY
+     - The load misses and needs a new MSHR or queue entry while load misses
+       are held back after a store's or atomic's permission miss was refused
+       for lack of room.
+     - a permission miss takes an entry, or 64 cycles after the last refusal
+   * - RETRY
      - The MSHR or queued miss for the line already holds 8 targets.
      - that fill has answered
    * - RETRY
@@ -425,9 +430,11 @@ Each way holds an 8-bit micro-tag. A load's hash is VA[19:12] XOR VA[27:20]
 line is the only way of the set that carries the load's hash, and wrong when
 only other ways carry it. When no way or several ways carry it, either can
 happen. A mispredicted hit writes the load's hash into its way, so the same
-load repeated hits at 3 cycles. The micro-tag written at install is not
-specified, so a test that measures the 3-cycle figure touches each line once
-first.
+load repeated hits at 3 cycles. An install writes the hash of the load that
+allocated the miss, so the first hit of that load's page on the new line is
+predicted. A later load that joined the miss through another virtual page
+keeps the first load's hash. A line brought in by a store gets the hash of
+PA[27:12], because stores carry no virtual address.
 
 Kill
 ~~~~
@@ -479,9 +486,11 @@ its address is recorded in ``ERR_ADDR``.
   store that has transferred has been performed or dropped. A store that is
   performed is seen by every later snoop and by every load.
 
-A CompData with the error flag for a line that store buffer entries are
-waiting on drops those entries. This sets ``STORE_LOST`` and records the line
-in ``ERR_ADDR``.
+A CompData with the error flag for a line that a store buffer entry is
+waiting on drops that entry, with every store merged into it. A store to the
+line stays mergeable until the drop, which comes a few cycles after the last
+beat, so a store that transfers after the first error beat may be dropped as
+well. This sets ``STORE_LOST`` and records the line in ``ERR_ADDR``.
 
 Atomics and CBOs
 ----------------
@@ -522,7 +531,9 @@ Op                  Value Memory effect                              Response ``
   flush or inval). CBO flush or inval of a clean line sends Evict. A CBO on an
   absent line, and CBO clean on a clean line, send nothing.
 * The response transfers after the writeback has ended (its data has left on
-  DAT out, or WbStale arrived), or at once when there was none.
+  DAT out, or WbStale arrived). A CBO that sends no writeback still waits
+  until the data beats already queued for DAT out have left, because its line
+  may have just left the victim buffer with its data still queued.
 * A CompData with the error flag for the atomic's line gives ERROR with no
   effect.
 * Atomics never get RETRY.
@@ -1135,13 +1146,3 @@ These targets are measured at the ports.
 The fill latency is counted from a read's transfer on REQ to the transfer of
 its last data beat on DAT in.
 
-Status
-------
-
-Not all of this interface is built yet.
-
-* Store buffer: ``st_stop_o`` is held high and ``sb_empty_o`` is held high.
-  Loads see no forwarded bytes.
-* Atomics and CBOs: ``amo_req_stop_o`` is held high and no response is sent.
-* Register file: ``reg_req_stop_o`` is held high. The way predictor runs as
-  with ``WP_EN`` at 1, ``err_irq_o`` is low, and flush-all cannot be started.

@@ -285,6 +285,13 @@ read before the old CompAck has left. CompAcks of one ``txn`` leave in order,
 so the home matches a CompAck to the oldest transaction on that ``txn`` that has
 had its CompData or Comp.
 
+A victim buffer line frees as soon as its WbData has left the state pipe, so
+its ``txn`` can carry a new WriteBack or WriteClean while the old data beats
+are still on DAT out. WbData of one ``txn`` leaves in the order of its WbGos,
+so the home gives each WbData beat to the oldest WbGo on that ``txn`` that
+still waits for data. A new WriteBack on the ``txn`` must not restart the beat
+count of an earlier WbGo.
+
 An error is handled the same way wherever it is found: the flit is dropped, the
 sticky protocol error bit is set and an assertion fires in simulation. The
 cache then carries on. A CompData with its error flag set is not a protocol
