@@ -103,7 +103,10 @@ module gl_coh_lookup
   logic [   TagW-1:0] tag;
   logic [  NumFb-1:0] fb_match;
   logic [  NumVb-1:0] vb_match;
+  logic [NumMshr-1:0] mshr_match;
   logic [NumMshr-1:0] upg_match;
+  logic [NumLocks-1:0] lock_match;
+  logic [NumWays-1:0][NumLocks-1:0] lock_at_way;
   logic [NumMshr-1:0] upg_in_set;
   logic [NumWays-1:0] filling;
   logic [NumWays-1:0] way_locked;
@@ -127,18 +130,12 @@ module gl_coh_lookup
       vb_match[v] = vb_live_i[v] && vb_line_i[v] == line_i;
     end
     for (int unsigned m = 0; m < NumMshr; m++) begin
-      upg_match[m]  = mshr_valid_i[m] && mshr_upgrade_i[m] && mshr_line_i[m] == line_i;
+      mshr_match[m] = mshr_valid_i[m] && mshr_line_i[m] == line_i;
+      upg_match[m]  = mshr_match[m] && mshr_upgrade_i[m];
       upg_in_set[m] = mshr_valid_i[m] && mshr_upgrade_i[m] && mshr_line_i[m][SetW-1:0] == set;
     end
-    locked_o = 1'b0;
-    locked_st_o = 1'b0;
     for (int unsigned l = 0; l < NumLocks; l++) begin
-      locked_o |= lock_valid_i[l] && lock_line_i[l] == line_i;
-      if (l < NumStLocks) locked_st_o |= lock_valid_i[l] && lock_line_i[l] == line_i;
-    end
-    mshr_hit_o = 1'b0;
-    for (int unsigned m = 0; m < NumMshr; m++) begin
-      mshr_hit_o |= mshr_valid_i[m] && mshr_line_i[m] == line_i;
+      lock_match[l] = lock_valid_i[l] && lock_line_i[l] == line_i;
     end
     for (int unsigned v = 0; v < NumVb; v++) begin
       pin_match[v] = vb_pinned_i[v] && vb_line_i[v] == line_i;
@@ -186,10 +183,13 @@ module gl_coh_lookup
     end
   end
 
-  assign fb_hit_o  = |fb_match;
-  assign vb_hit_o  = |vb_match;
+  assign fb_hit_o = |fb_match;
+  assign vb_hit_o = |vb_match;
   assign upg_hit_o = |upg_match;
   assign pin_hit_o = |pin_match;
+  assign mshr_hit_o = |mshr_match;
+  assign locked_o = |lock_match;
+  assign locked_st_o = |lock_match[NumStLocks-1:0];
 
   // VICTIM CHOICE
   // A way in S or O is skipped while an MSHR of its set holds an Upgrade. The
@@ -202,16 +202,12 @@ module gl_coh_lookup
       for (int unsigned e = 0; e < NumFb; e++) begin
         filling[w] |= fb_filling_i[e] && fb_line_i[e][SetW-1:0] == set && fb_way_i[e] == WayW'(w);
       end
-      way_locked[w] = 1'b0;
-      way_locked_st_o[w] = 1'b0;
       for (int unsigned l = 0; l < NumLocks; l++) begin
-        way_locked[w] |= lock_valid_i[l] && lock_line_i[l][SetW-1:0] == set
-                         && lock_way_i[l] == WayW'(w);
-        if (l < NumStLocks) begin
-          way_locked_st_o[w] |= lock_valid_i[l] && lock_line_i[l][SetW-1:0] == set
-                                && lock_way_i[l] == WayW'(w);
-        end
+        lock_at_way[w][l] = lock_valid_i[l] && lock_line_i[l][SetW-1:0] == set
+                            && lock_way_i[l] == WayW'(w);
       end
+      way_locked[w] = |lock_at_way[w];
+      way_locked_st_o[w] = |lock_at_way[w][NumStLocks-1:0];
       way_pinned_o[w] = 1'b0;
       for (int unsigned v = 0; v < NumVb; v++) begin
         way_pinned_o[w] |= vb_pinned_i[v] && vb_line_i[v][SetW-1:0] == set
