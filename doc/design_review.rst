@@ -218,7 +218,8 @@ unit tests.
        snoop waits, every SC fails and the cores livelock.
      - high
      - An SC with a valid reservation takes its lock on the held line even
-       while a snoop waits. This delays the snoop by at most 3 cycles.
+       while a snoop waits. This delays the snoop by the SC's lock, whose
+       bound is given in the chapter "State pipe", section "Line locks".
      - Protocol model run, switch ``ScPastSnoop``. Directed test
        ``sc_with_snoop_waiting``.
    * - R20

@@ -423,7 +423,10 @@ These figures hold when the PA beat transfers at t+1, the load meets no bank
 conflict, ``ld_rsp_stop_i`` is low and no earlier response is waiting on the
 port. Under two-pipe traffic a load that loses a bank conflict answers one
 cycle later, and the load behind a mispredicted hit on the same port waits one
-cycle so hits stay in order.
+cycle so hits stay in order. The cache's own store and atomic accesses to a
+bank go ahead of loads. A predicted load that loses its bank to one answers
+one cycle later, and a mispredicted hit whose second read loses answers two
+cycles later.
 
 Each way holds an 8-bit micro-tag. A load's hash is VA[19:12] XOR VA[27:20]
 (``utag_hash`` of ``vpn``). A hit is predicted right when the way holding the
@@ -558,8 +561,9 @@ SC or a CBO on the line closes the window early.
 * An SC succeeds when the reservation is set, covers the SC's line and the
   line is in E or M. Its width need not match the LR's.
 * An SC that reaches its line while the hold window is open succeeds even when
-  a snoop on the line is waiting. The snoop is answered after the SC's write
-  (at most 3 cycles later).
+  a snoop on the line is waiting. The snoop is answered after the SC's write.
+  How long the SC holds the line, and what that adds to the snoop's answer,
+  is given in the chapter "State pipe", section "Line locks".
 * With ``LR_HOLD`` at 0 no window opens, and a snoop between LR and SC makes
   the SC fail.
 

@@ -99,11 +99,12 @@ Load pipe and data array (per pipe ``p``)
 
 * S1 read: ``s1_req_i[p]``, bank, row; ``s1_gnt_o[p]`` in the same cycle;
   data on ``s1_rdata_o[p]`` the next cycle.
-* S2 replay read after a mispredict: ``s2_req_i[p]``, bank, row; fixed
-  priority over everything but the other pipe's replay; data the next cycle.
+* S2 replay read after a mispredict: ``s2_req_i[p]``, bank, row; granted
+  unless a locked store or atomic access or the other pipe's replay takes
+  the bank; data the next cycle.
 
-Each bank has a fixed-priority arbiter, given under "Data array priority" in
-the store buffer section below.
+Each bank has a fixed-priority arbiter, described under "Data array
+priority" in the store buffer section below.
 
 Load pipe and MSHRs (per pipe ``p``)
 
@@ -315,18 +316,13 @@ bytes), then writes every word with any mask byte, both at row
 not read, so an entry with only full words writes in the first cycle after
 its grant.
 
-The read data is merged straight from the banks in the cycle it returns, so
-the write is requested in the cycle after the read grant. A copy is kept in
-case the write has to wait. With no bank conflict the line is locked from T1
-of the grant through the write, which is 3 cycles for full words and 4 with a
-read. The lock output drops in the cycle after the write is granted. The entry
-still answers lookups for two more cycles and is free in the third.
-
-``bank_urgent_o`` is high while the buffer is full, and in the cycle after a
-store read was refused. A store read that is not urgent ranks below the S1
-reads, so loads go first while the buffer has room. Its line is locked while
-it waits, so after one refusal it ranks above them and snoops on the line wait
-at most one more cycle.
+The store port outranks every other requester at the banks, so the read and
+the write are granted in the first cycle they ask for. The write follows in
+the cycle after the read grant and merges the read data straight from the
+banks, so no copy of it is kept. The lock output is shown from the cycle
+after the StGrant result and drops in the cycle after the write is granted. How long that takes is given
+in the chapter "State pipe", section "Line locks". The entry still answers
+lookups for two more cycles and is free in the third.
 
 Forwarding
 ~~~~~~~~~~
@@ -341,22 +337,13 @@ write.
 Data array priority
 ~~~~~~~~~~~~~~~~~~~
 
-Each bank has a fixed-priority arbiter. From highest to lowest the requesters
-are:
-
-#. mispredict replay reads, pipe 0 then pipe 1
-#. the store write
-#. the atomic write
-#. the state pipe's line port
-#. the store read, when ``st_urgent_i`` is high
-#. load S1 reads, round-robin between the pipes
-#. the store read, when ``st_urgent_i`` is low
-#. the atomic read
-
-The store port and the line port take all their selected banks or none. The
-store port is granted when no requester above it asks for any of its banks,
-and its read data is on ``st_rdata_o`` (all eight banks) in the next cycle, as
-for the line port.
+Each bank has a fixed-priority arbiter. The order of its requesters, with
+the locked store and atomic accesses first, is given in the chapter "State
+pipe", section "Line locks", because it sets the lock bound. The store port
+and the line port take all their selected banks or none. Their read data is
+on ``st_rdata_o`` and ``coh_rdata_o`` (all eight banks) in the cycle after
+the grant. The round robin between the S1 reads of the two pipes moves
+whenever an S1 read wins the bank.
 
 Atomic unit
 -----------
@@ -417,14 +404,15 @@ stand alone between registers.
 Cycle Work
 ===== ====================================================================
 g     ``AmoResGrant`` arrives
-g+1   lock shown, bank read requested (the atomic read ranks last at the bank)
-r+1   bank word registered, operands aligned on the way in
-r+2   64-bit add and compare, registered
-r+3   result select and merge, bank write requested (atomic write priority)
+g+1   lock shown, bank read requested and granted
+g+2   bank word registered, operands aligned on the way in
+g+3   64-bit add and compare, registered
+g+4   result select and merge, bank write requested and granted
 ===== ====================================================================
 
-Here r is the cycle in which the read is granted, g+1 at the earliest. An SC
-with a D width skips the read and requests its write in g+1. A W op keeps its
+The atomic port ranks below the store port only, and the two never ask
+together, so neither access waits. An SC with a D width skips the read and
+writes in g+1. A W op keeps its
 operands in the half of the word given by PA[2]: in the upper half they are
 placed over 32 zero bits, and in the lower half they are sign-extended, or
 zero-extended for ``AmoMinu`` and ``AmoMaxu``. The 64-bit add and compare then

@@ -423,8 +423,8 @@ Only these stalls exist, and there are no bypasses.
   reads the row again. T0 admits nothing in that cycle, so the replay
   register is free and goes first in the next cycle.
 * A store or atomic locks its line from its T1 grant until its bank write
-  has landed (at most 3 cycles). An LR holds its line for the programmable
-  window (at most 16 cycles).
+  has landed, for at most the cycles given under "Line locks" below. An LR
+  holds its line for the programmable window (at most 16 cycles).
 * The store buffer registers its lock, so ``lock_valid_i`` shows a granted
   line two cycles after the T1 grant, in the cycle after the StGrant result.
   In the cycle between, the store is in T2 and any operation on the same set
@@ -438,6 +438,132 @@ Only these stalls exist, and there are no bypasses.
   reservation on its held line.
 * An install writes the victim's state to I before the fill data, and the
   new state after it.
+
+Line locks
+----------
+
+T1 locks the line of every store and every LR, SC or AMO that it grants,
+and the lock ends when the locked bank access is done. While a line is
+locked, snoops on it wait in a slot, and victim choice, WbGo passes, CBOs
+and walk steps leave it alone. The time a lock lasts therefore adds straight
+to a snoop's answer, so we bound it by giving the locked accesses the first
+ranks at the data banks.
+
+Bank ranks
+~~~~~~~~~~
+
+Each bank of ``gl_data_arr`` grants one requester a cycle, in this order.
+
+#. The store port: the partial-word read, and then the write, of the oldest
+   granted store.
+#. The atomic port: the read, and then the write, of the locked access.
+#. Mispredict replay reads, pipe 0 before pipe 1.
+#. The state pipe's line port: fill writes, and victim, snoop, owed and WbGo
+   reads from the bank queue.
+#. S1 reads, round robin between the pipes.
+
+The store port and the line port take all their selected banks or none, so
+each is granted only when no requester above it asks for any of them. The
+store port and the atomic port never ask in the same cycle, because the
+atomic unit sends its op only to an empty store buffer and keeps the buffer
+empty until its response. A locked access is therefore granted in the cycle
+in which it first asks, whatever the loads, fills and snoops do at its bank.
+
+A locked access holds its bank for exactly one cycle and never asks twice.
+An S1 read or a line port operation that loses to it asks again in the next
+cycle. A replay read that loses to it is asked again after S2 has read its
+tags once more, so that load answers two cycles later.
+
+Lock bound
+~~~~~~~~~~
+
+A lock is counted from the cycle t in which T1 grants, through the cycle in
+which its bank write is granted. The word is in the bank at the end of that
+cycle. The result leaves T2 in t+1, the lock is shown on ``lock_valid_i``
+from t+2, and it drops in the cycle after the write grant. An LR writes
+nothing, and its lock ends with its read grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Granted access
+     - Bank accesses
+     - Lock, cycles
+     - Shown, cycles
+   * - store with full words only
+     - write in t+2
+     - 3
+     - 1
+   * - store with a partial word
+     - read in t+2, write in t+3
+     - 4
+     - 2
+   * - store with a partial word, granted in the cycle after a store with
+       a partial word
+     - waits in t+2, read in t+3, write in t+4
+     - 5
+     - 3
+   * - AMO, or SC of a W
+     - read in t+2, word registered in t+3, add and compare in t+4, write
+       in t+5
+     - 6
+     - 4
+   * - SC of a D
+     - write in t+2
+     - 3
+     - 1
+   * - LR
+     - read in t+2
+     - 3
+     - 1
+
+The bound is 5 cycles for a store (3 shown) and 6 for an atomic (4 shown).
+Only the oldest of the store buffer's two lock slots uses the bank port, so a
+store waits for the older slot's accesses. The older store was granted in
+t-1 at the latest and has its write in t+2 at the latest, so the wait is one
+cycle at most. No other locked access competes, no read is refused, and
+fills, victim, snoop and WbGo reads and loads all rank below. The store
+buffer's lock slots and the atomic unit's lock assert their shown bounds.
+
+Snoop budget
+~~~~~~~~~~~~
+
+Every snoop must be answered within 32 cycles while REQ and DAT out are
+stopped. A snoop that arrives on SNP in in cycle a and meets nothing is in
+T0 in a+1, in T1 in a+2 and in T2 in a+3, which pushes its SnpResp into the
+RSP queue. The queue shows it in a+4 and the RSP flit register sends it in
+a+5, so the answer takes 5 cycles. REQ and DAT out play no part in this.
+
+A snoop on a locked or held line waits in a slot and is woken in the first
+cycle in which no lock or window shows its line. Because no new lock or
+window opens while a snoop waits, it waits for one lock, or for one hold
+window and then the lock of the SC that the window lets through. The worst
+cases, with the snoop in T0 in the cycle after it arrives, are these.
+
+* Lock. The owner is granted in T1 in t, and the snoop arrives in t-1. In
+  t+1 it is in T1 behind the owner's T2, on the same set, and goes back to
+  T0. In t+3 it reaches T1 again, sees the lock and moves to a slot. It is
+  woken in the cycle after the write grant, at t+6 for an atomic, and is
+  answered 4 cycles later, in t+10. That is 11 cycles, 10 for a store.
+* Hold window and SC. The LR is granted in T1 in t, the snoop arrives in
+  t-1, goes back to T0 as above and waits from t+3. The window shows
+  ``LR_HOLD`` cycles (H) from t+2. An SC admitted to T0 in the window's last
+  cycle is in T1 in s = t+H+2, as the window ends. The snoop is woken in s, meets the SC in
+  T2 in s+1 and goes back to T0 once more, sees the SC's lock in T1 in s+3
+  and waits again. A W-sized SC writes in s+5, and the snoop is answered in
+  s+10. That is H+13 cycles, 29 with ``LR_HOLD`` at 16.
+
+These sums leave 21 and 3 cycles for other work at T0. A woken snoop goes
+second only to the replay register, but it cannot be admitted in a cycle in
+which T2 writes a row, and a second install pass on its set, which may be
+admitted in such a cycle, sends it back to T0 once more. Two first passes
+admitted in the last two cycles of the lock, and then a second pass on the
+snoop's set, add 4 cycles, which fits after a lock but not after a hold
+window of more than 15 cycles. Snoops already queued on SNP in ahead of this
+one add their T0 cycles as well. These terms are not bounded here. The
+longest answer measured in any top-level test is the figure given in the
+README's "Measured results".
 
 Eviction notices
 ----------------
@@ -478,7 +604,7 @@ it is sent.
      - 2
    * - store buffer requests, atomic requests (never both at once)
      - 1, 1
-   * - hold window, lock, ``InstPassLimit``
+   * - hold window, lock shown at most, ``InstPassLimit``
      - 4 cycles, 3 cycles, 8 snoops
 
 T0 follows the RTL in these details.
@@ -562,6 +688,11 @@ It leaves out the following, to stay near five minutes.
 * Events in the same cycle. At most one home or requester event happens
   between two clocks, which still allows every order of events.
 * Early landing. A locked write lands at the latest cycle (``EarlyLanding``).
+* Long locks. The model shows a lock for at most 3 cycles (``LockCycles``),
+  which covers every store under "Line locks" above but not the 4 cycles of
+  an AMO or a W-sized SC. The check that a snoop waits for at most the hold
+  window and one lock takes the lock's length as a parameter and was run
+  only at 3.
 * Other requesters of the banks. The bank queue is granted in every cycle in
   which no locked write lands.
 * Progress beyond the snoop bound. The liveness form (a quiet state is
