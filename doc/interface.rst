@@ -424,9 +424,11 @@ conflict, ``ld_rsp_stop_i`` is low and no earlier response is waiting on the
 port. Under two-pipe traffic a load that loses a bank conflict answers one
 cycle later, and the load behind a mispredicted hit on the same port waits one
 cycle so hits stay in order. The cache's own store and atomic accesses to a
-bank go ahead of loads. A predicted load that loses its bank to one answers
-one cycle later, and a mispredicted hit whose second read loses answers two
-cycles later.
+bank go ahead of loads. Two stores with partial words, granted back to back,
+can hold one bank for 4 cycles in a row, and a load that meets them answers
+up to 4 cycles later, whether its way was predicted or not. An atomic holds
+the bank for one cycle at a time, which delays a predicted load by one cycle
+and a mispredicted hit by two.
 
 Each way holds an 8-bit micro-tag. A load's hash is VA[19:12] XOR VA[27:20]
 (``utag_hash`` of ``vpn``). A hit is predicted right when the way holding the

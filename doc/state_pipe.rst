@@ -470,8 +470,12 @@ empty until its response. A locked access is therefore granted in the cycle
 in which it first asks, whatever the loads, fills and snoops do at its bank.
 
 A locked access holds its bank for exactly one cycle and never asks twice.
-An S1 read or a line port operation that loses to it asks again in the next
-cycle. A replay read that loses to it is asked again after S2 has read its
+Two stores with partial words, granted in consecutive cycles, take the store
+port for 4 cycles in a row, and the port is then free for at least two
+cycles, because the next op is loaded only when a lock slot frees. An atomic
+takes its bank in two single cycles with two free cycles between them. An
+S1 read or a line port operation that loses to a locked access asks again in
+the next cycle. A replay read that loses to it is asked again after S2 has read its
 tags once more, so that load answers two cycles later.
 
 Lock bound
@@ -536,10 +540,11 @@ RSP queue. The queue shows it in a+4 and the RSP flit register sends it in
 a+5, so the answer takes 5 cycles. REQ and DAT out play no part in this.
 
 A snoop on a locked or held line waits in a slot and is woken in the first
-cycle in which no lock or window shows its line. Because no new lock or
-window opens while a snoop waits, it waits for one lock, or for one hold
-window and then the lock of the SC that the window lets through. The worst
-cases, with the snoop in T0 in the cycle after it arrives, are these.
+cycle in which no lock or window shows its line. While it waits, no new lock
+or window opens on its line, except the lock of an SC that the window lets
+through. It therefore waits for one lock, or for one hold window and then
+that SC's lock. The cases below take a snoop that reaches T0 in the cycle
+after it arrives.
 
 * Lock. The owner is granted in T1 in t, and the snoop arrives in t-1. In
   t+1 it is in T1 behind the owner's T2, on the same set, and goes back to
@@ -548,21 +553,29 @@ cases, with the snoop in T0 in the cycle after it arrives, are these.
   answered 4 cycles later, in t+10. That is 11 cycles, 10 for a store.
 * Hold window and SC. The LR is granted in T1 in t, the snoop arrives in
   t-1, goes back to T0 as above and waits from t+3. The window shows
-  ``LR_HOLD`` cycles (H) from t+2. An SC admitted to T0 in the window's last
-  cycle is in T1 in s = t+H+2, as the window ends. The snoop is woken in s, meets the SC in
-  T2 in s+1 and goes back to T0 once more, sees the SC's lock in T1 in s+3
-  and waits again. A W-sized SC writes in s+5, and the snoop is answered in
-  s+10. That is H+13 cycles, 29 with ``LR_HOLD`` at 16.
+  ``LR_HOLD`` cycles (H) from t+2, and an SC admitted to T0 in its last
+  cycle is in T1 in s = t+H+2. If an operation on the same set, admitted
+  just before the SC, is in T2 in s, the SC goes back to T0 and is granted
+  from T1 in s+2, because it was admitted inside the window. The snoop is
+  woken in s as the window ends, meets the SC in T2 in s+3, goes back to T0
+  and sees the SC's lock in T1 in s+5. A W-sized SC writes in s+7, and the
+  snoop is woken in s+8 and answered in s+12. That is H+15 cycles. Without
+  the SC's return it is H+13.
 
-These sums leave 21 and 3 cycles for other work at T0. A woken snoop goes
-second only to the replay register, but it cannot be admitted in a cycle in
-which T2 writes a row, and a second install pass on its set, which may be
-admitted in such a cycle, sends it back to T0 once more. Two first passes
-admitted in the last two cycles of the lock, and then a second pass on the
-snoop's set, add 4 cycles, which fits after a lock but not after a hold
-window of more than 15 cycles. Snoops already queued on SNP in ahead of this
-one add their T0 cycles as well. These terms are not bounded here. The
-longest answer measured in any top-level test is the figure given in the
+After its wake a snoop goes second only to the replay register, but T0
+admits nothing in a cycle in which T2 writes a row, except a second install
+pass. Only the two operations already in T1 and T2, or one of them and the
+replay register, can write a row after the wake, because no first pass is
+admitted while a snoop is woken. A second pass on the snoop's set admitted
+in one of those cycles sends the snoop back from T1 once more. Together
+these add at most 4 cycles. Snoops woken in the same cycle on other lines go
+one a cycle in slot order and add one cycle each.
+
+The sums are therefore 15 cycles after a lock and H+19 after a hold window
+and SC, which meets 32 for ``LR_HOLD`` up to 13. With the reset value of 16
+it is 35, so the figure is not met in that case. Snoops already queued on
+SNP in ahead of this one add their own T0 cycles, which this budget does not
+bound. The longest answer measured in the top-level tests is given in the
 README's "Measured results".
 
 Eviction notices
