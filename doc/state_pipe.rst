@@ -471,9 +471,10 @@ in which it first asks, whatever the loads, fills and snoops do at its bank.
 
 A locked access holds its bank for exactly one cycle and never asks twice.
 Two stores with partial words, granted in consecutive cycles, take the store
-port for 4 cycles in a row, and the port is then free for at least two
-cycles, because the next op is loaded only when a lock slot frees. An atomic
-takes its bank in two single cycles with two free cycles between them. An
+port for 4 cycles in a row. No run is longer, because a third op is loaded
+only when the first store's slot frees, and its first access comes at least
+four cycles after that. An atomic takes its bank in two single cycles with
+two free cycles between them. An
 S1 read or a line port operation that loses to a locked access asks again in
 the next cycle. A replay read that loses to it is asked again after S2 has read its
 tags once more, so that load answers two cycles later.

@@ -620,6 +620,24 @@ module gl_amo
   assert property (disable iff (!rst_ni)
     hold_open |-> hold_age_q <= hold_len_q && hold_len_q <= LrHoldMax);
 
+  // The locked access is never refused at the banks, so the lock shows for at
+  // most the read, the two compute cycles and the write (chapter "State pipe",
+  // section "Line locks").
+  localparam logic [2:0] AmoLockShown = 3'd4;
+
+  logic [2:0] lock_age_q;  // cycles the read-modify-write lock has been shown
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lock_age_q <= '0;
+    else lock_age_q <= lock_q ? lock_age_q + 1'b1 : '0;
+  end
+
+  a_lock_bound :
+  assert property (disable iff (!rst_ni) lock_q |-> lock_age_q < AmoLockShown);
+
+  a_bank_granted :
+  assert property (disable iff (!rst_ni) bank_req_o |-> bank_gnt_i);
+
   a_hold_reserved :
   assert property (disable iff (!rst_ni) hold_open |-> res_valid_q);
 

@@ -29,7 +29,6 @@ module gl_data_arr
   input  logic [    RowW-1:0]            st_row_i,
   input  logic [NumBanks-1:0]            st_sel_i,
   input  logic [NumBanks-1:0][WordW-1:0] st_wdata_i,
-  input  logic                           st_urgent_i,
   output logic                           st_gnt_o,
   output logic [NumBanks-1:0][WordW-1:0] st_rdata_o,
 
@@ -53,33 +52,26 @@ module gl_data_arr
   localparam int unsigned WaySelW = $clog2(Cfg.NumWays);
   localparam int unsigned AddrW = SetW + WaySelW;
 
-  // Requester slots of one bank, highest priority first.
-  localparam int unsigned SlotReplay0 = 0;
-  localparam int unsigned SlotReplay1 = 1;
-  localparam int unsigned SlotStWrite = 2;
-  localparam int unsigned SlotAmoWrite = 3;
+  // Requester slots of one bank, highest priority first. The locked accesses
+  // of the store buffer and the atomic unit go first, so a line lock lasts a
+  // fixed number of cycles whatever the loads and the state pipe ask.
+  localparam int unsigned SlotSt = 0;
+  localparam int unsigned SlotAmo = 1;
+  localparam int unsigned SlotReplay0 = 2;
+  localparam int unsigned SlotReplay1 = 3;
   localparam int unsigned SlotCoh = 4;
-  localparam int unsigned SlotStUrgent = 5;
-  localparam int unsigned SlotS1 = 6;
-  localparam int unsigned SlotStRead = 7;
-  localparam int unsigned SlotAmoRead = 8;
-  localparam int unsigned NumSlots = 9;
+  localparam int unsigned SlotS1 = 5;
+  localparam int unsigned NumSlots = 6;
 
   // BANK REQUESTS
-  // The line port and the store port take all their banks or none. Each is
-  // qualified against the raw requests that outrank it before it enters the
-  // bank arbiters, so the arbiters never split one of them.
+  // The line port takes all its banks or none, so it is qualified against the
+  // raw requests that outrank it before it enters the bank arbiters. The store
+  // port outranks everything and always gets all of its banks.
   logic [NumBanks-1:0][NumSlots-1:0] slot_req;
   logic [NumBanks-1:0][NumSlots-1:0] slot_gnt;
   logic [NumBanks-1:0][NumPipes-1:0] s1_bank_req;
   logic [NumBanks-1:0][NumPipes-1:0] s1_bank_gnt;
-  logic [NumBanks-1:0]               replay_req;
-  logic [NumBanks-1:0]               amo_write_req;
-  logic [NumBanks-1:0]               s1_any_req;
   logic [NumBanks-1:0]               above_coh;  // a requester that outranks the line port
-  logic [NumBanks-1:0]               above_st_read;  // likewise for a store read
-  logic                              st_write_ok;
-  logic                              st_read_ok;
   logic                              coh_ok;
 
   always_comb begin
@@ -89,39 +81,23 @@ module gl_data_arr
       for (int unsigned p = 0; p < NumPipes; p++) begin
         s1_bank_req[b][p] = s1_req_i[p] && s1_bank_i[p] == BankW'(b);
       end
+      slot_req[b][SlotSt]      = st_req_i && st_sel_i[b];
+      slot_req[b][SlotAmo]     = amo_req_i && amo_bank_i == BankW'(b);
       slot_req[b][SlotReplay0] = s2_req_i[0] && s2_bank_i[0] == BankW'(b);
       if (NumPipes > 1) begin
         slot_req[b][SlotReplay1] = s2_req_i[NumPipes-1] && s2_bank_i[NumPipes-1] == BankW'(b);
       end
-      slot_req[b][SlotAmoWrite] = amo_req_i && amo_i.write && amo_bank_i == BankW'(b);
-      slot_req[b][SlotAmoRead]  = amo_req_i && !amo_i.write && amo_bank_i == BankW'(b);
-      slot_req[b][SlotS1]       = |s1_bank_req[b];
+      slot_req[b][SlotS1] = |s1_bank_req[b];
 
-      replay_req[b]             = slot_req[b][SlotReplay0] | slot_req[b][SlotReplay1];
-      amo_write_req[b]          = slot_req[b][SlotAmoWrite];
-      s1_any_req[b]             = slot_req[b][SlotS1];
+      above_coh[b] = slot_req[b][SlotSt] | slot_req[b][SlotAmo] | slot_req[b][SlotReplay0] |
+          slot_req[b][SlotReplay1];
     end
-
-    // STORE WRITE
-    st_write_ok = st_req_i && st_write_i && (st_sel_i & replay_req) == '0;
 
     // LINE PORT
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      above_coh[b] = replay_req[b] | amo_write_req[b] | (st_write_ok & st_sel_i[b]);
-    end
     coh_ok = coh_req_i && above_coh == '0;
 
-    // STORE READ
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      above_st_read[b] = replay_req[b] | amo_write_req[b] | coh_ok | (!st_urgent_i & s1_any_req[b]);
-    end
-    st_read_ok = st_req_i && !st_write_i && (st_sel_i & above_st_read) == '0;
-
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      slot_req[b][SlotCoh]      = coh_ok;
-      slot_req[b][SlotStWrite]  = st_write_ok && st_sel_i[b];
-      slot_req[b][SlotStUrgent] = st_read_ok && st_urgent_i && st_sel_i[b];
-      slot_req[b][SlotStRead]   = st_read_ok && !st_urgent_i && st_sel_i[b];
+      slot_req[b][SlotCoh] = coh_ok;
     end
   end
 
@@ -170,12 +146,12 @@ module gl_data_arr
       if (NumPipes > 1) begin
         s2_gnt_o[NumPipes-1] = s2_gnt_o[NumPipes-1] | slot_gnt[b][SlotReplay1];
       end
-      amo_gnt_o = amo_gnt_o | slot_gnt[b][SlotAmoWrite] | slot_gnt[b][SlotAmoRead];
+      amo_gnt_o = amo_gnt_o | slot_gnt[b][SlotAmo];
     end
   end
 
   assign coh_gnt_o = coh_ok;
-  assign st_gnt_o  = st_write_ok | st_read_ok;
+  assign st_gnt_o  = st_req_i;
 
   // BANK PORTS
   logic [NumBanks-1:0]            ram_req;
@@ -187,7 +163,7 @@ module gl_data_arr
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       ram_req[b] = |slot_gnt[b];
-      ram_we[b] = slot_gnt[b][SlotStWrite] | slot_gnt[b][SlotAmoWrite] |
+      ram_we[b] = (slot_gnt[b][SlotSt] & st_write_i) | (slot_gnt[b][SlotAmo] & amo_i.write) |
           (slot_gnt[b][SlotCoh] & coh_write_i);
 
       ram_row[b] = '0;
@@ -195,11 +171,11 @@ module gl_data_arr
       if (slot_gnt[b][SlotReplay0]) ram_row[b] = s2_row_i[0];
       if (slot_gnt[b][SlotReplay1]) ram_row[b] = s2_row_i[NumPipes-1];
       if (slot_gnt[b][SlotS1]) ram_row[b] = s1_row_i[s1_winner[b]];
-      if (slot_gnt[b][SlotStWrite] || slot_gnt[b][SlotStUrgent] || slot_gnt[b][SlotStRead]) begin
+      if (slot_gnt[b][SlotSt]) begin
         ram_row[b]   = st_row_i;
         ram_wdata[b] = st_wdata_i[b];
       end
-      if (slot_gnt[b][SlotAmoWrite] || slot_gnt[b][SlotAmoRead]) begin
+      if (slot_gnt[b][SlotAmo]) begin
         ram_row[b]   = amo_i.row;
         ram_wdata[b] = amo_i.wdata;
       end
@@ -291,9 +267,12 @@ module gl_data_arr
     assert property (disable iff (!rst_ni) coh_gnt_o |-> slot_gnt[b][SlotCoh]);
 
     a_st_whole :
+    assert property (disable iff (!rst_ni) st_gnt_o && st_sel_i[b] |-> slot_gnt[b][SlotSt]);
+
+    a_replay0_first :
     assert property (disable iff (!rst_ni)
-      st_gnt_o && st_sel_i[b] |->
-        slot_gnt[b][SlotStWrite] || slot_gnt[b][SlotStUrgent] || slot_gnt[b][SlotStRead]);
+      slot_req[b][SlotReplay0] && !slot_req[b][SlotSt] && !slot_req[b][SlotAmo] |->
+        slot_gnt[b][SlotReplay0]);
 
     a_busy_bank_used :
     assert property (disable iff (!rst_ni) (slot_req[b] != '0) |-> ram_req[b]);
@@ -318,8 +297,13 @@ module gl_data_arr
   a_coh_gnt_req :
   assert property (disable iff (!rst_ni) coh_gnt_o |-> coh_req_i);
 
-  a_replay0_first :
-  assert property (disable iff (!rst_ni) s2_req_i[0] |-> s2_gnt_o[0]);
+  // The atomic unit starts only on an empty store buffer and holds it empty,
+  // so the two locked ports never meet and neither is ever refused.
+  a_locked_apart :
+  assert property (disable iff (!rst_ni) !(st_req_i && amo_req_i));
+
+  a_amo_granted :
+  assert property (disable iff (!rst_ni) amo_req_i |-> amo_gnt_o);
 
   a_known :
   assert property (disable iff (!rst_ni) !$isunknown(

@@ -271,7 +271,6 @@ module gl_l1d
   logic             [        RowW-1:0]                          st_bank_row;
   logic             [    NumBanks-1:0]                          st_bank_sel;
   logic             [    NumBanks-1:0][   WordW-1:0]            st_bank_wdata;
-  logic                                                         st_bank_urgent;
   logic                                                         st_bank_gnt;
   logic             [    NumBanks-1:0][   WordW-1:0]            st_bank_rdata;
   logic                                                         err_lost;
@@ -362,7 +361,6 @@ module gl_l1d
     .bank_row_o          (st_bank_row),
     .bank_sel_o          (st_bank_sel),
     .bank_wdata_o        (st_bank_wdata),
-    .bank_urgent_o       (st_bank_urgent),
     .bank_gnt_i          (st_bank_gnt),
     .bank_rdata_i        (st_bank_rdata),
     .empty_o             (sb_empty_o),
@@ -562,7 +560,6 @@ module gl_l1d
     .st_row_i   (st_bank_row),
     .st_sel_i   (st_bank_sel),
     .st_wdata_i (st_bank_wdata),
-    .st_urgent_i(st_bank_urgent),
     .st_gnt_o   (st_bank_gnt),
     .st_rdata_o (st_bank_rdata),
     .amo_req_i  (amo_bank_req),

@@ -43,7 +43,6 @@ module gl_st_buf
   output logic [    RowW-1:0]            bank_row_o,
   output logic [NumBanks-1:0]            bank_sel_o,
   output logic [NumBanks-1:0][WordW-1:0] bank_wdata_o,
-  output logic                           bank_urgent_o,
   input  logic                           bank_gnt_i,
   input  logic [NumBanks-1:0][WordW-1:0] bank_rdata_i,
 
@@ -87,7 +86,6 @@ module gl_st_buf
   logic         [NumSt-1:0]                present;
   logic         [NumSt-1:0]                open;
   logic                                    full;
-  logic                                    read_refused;
 
   always_comb begin
     for (int unsigned i = 0; i < NumSt; i++) begin
@@ -96,8 +94,7 @@ module gl_st_buf
     end
   end
 
-  assign full          = present == '1;
-  assign bank_urgent_o = full | read_refused;
+  assign full = present == '1;
 
   // RESULTS AND WAKES
   logic [NumSt-1:0] res_hit;
@@ -225,29 +222,28 @@ module gl_st_buf
   assign head_index = head_entry[IdxW-1:0];
 
   gl_st_buf_rmw u_rmw (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .grant_i       (grant),
-    .grant_entry_i (res_i.entry),
-    .grant_way_i   (res_i.way),
-    .grant_line_i  (line_q[res_index]),
-    .grant_mask_i  (mask_q[res_index]),
-    .head_entry_o  (head_entry),
-    .head_mask_i   (mask_q[head_index]),
-    .head_data_i   (data_q[head_index]),
-    .landed_o      (landed),
-    .locks_used_o  (locks_used),
-    .lock_valid_o  (lock_valid_o),
-    .lock_line_o   (lock_line_o),
-    .lock_way_o    (lock_way_o),
-    .bank_req_o    (bank_req_o),
-    .bank_write_o  (bank_write_o),
-    .read_refused_o(read_refused),
-    .bank_row_o    (bank_row_o),
-    .bank_sel_o    (bank_sel_o),
-    .bank_wdata_o  (bank_wdata_o),
-    .bank_gnt_i    (bank_gnt_i),
-    .bank_rdata_i  (bank_rdata_i)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .grant_i      (grant),
+    .grant_entry_i(res_i.entry),
+    .grant_way_i  (res_i.way),
+    .grant_line_i (line_q[res_index]),
+    .grant_mask_i (mask_q[res_index]),
+    .head_entry_o (head_entry),
+    .head_mask_i  (mask_q[head_index]),
+    .head_data_i  (data_q[head_index]),
+    .landed_o     (landed),
+    .locks_used_o (locks_used),
+    .lock_valid_o (lock_valid_o),
+    .lock_line_o  (lock_line_o),
+    .lock_way_o   (lock_way_o),
+    .bank_req_o   (bank_req_o),
+    .bank_write_o (bank_write_o),
+    .bank_row_o   (bank_row_o),
+    .bank_sel_o   (bank_sel_o),
+    .bank_wdata_o (bank_wdata_o),
+    .bank_gnt_i   (bank_gnt_i),
+    .bank_rdata_i (bank_rdata_i)
   );
 
   // ENTRY STATE

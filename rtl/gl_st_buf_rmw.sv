@@ -30,7 +30,6 @@ module gl_st_buf_rmw
   // DATA ARRAY
   output logic                           bank_req_o,
   output logic                           bank_write_o,
-  output logic                           read_refused_o,  // the last read request was not granted
   output logic [    RowW-1:0]            bank_row_o,
   output logic [NumBanks-1:0]            bank_sel_o,
   output logic [NumBanks-1:0][WordW-1:0] bank_wdata_o,
@@ -52,9 +51,6 @@ module gl_st_buf_rmw
   logic [     SlotW-1:0]               tail_q;
 
   logic                                read_done_q;  // the head's read has been granted
-  logic                                read_back_q;  // its read data is on bank_rdata_i
-  logic                                read_refused_q;
-  logic [  NumBanks-1:0][   WordW-1:0] read_hold_q;
 
   logic                                head_valid;
   logic                                need_read;
@@ -70,34 +66,27 @@ module gl_st_buf_rmw
   end
 
   // BANK REQUEST
-  assign head_valid     = slot_valid_q[head_q];
-  assign need_read      = slot_partial_q[head_q] != '0 && !read_done_q;
+  assign head_valid   = slot_valid_q[head_q];
+  assign need_read    = slot_partial_q[head_q] != '0 && !read_done_q;
 
-  assign bank_req_o     = head_valid;
-  assign bank_write_o   = !need_read;
-  assign bank_row_o     = {slot_line_q[head_q][SetW-1:0], slot_way_q[head_q]};
-  assign bank_sel_o     = need_read ? slot_partial_q[head_q] : slot_touched_q[head_q];
-  assign landed_o       = head_valid && !need_read && bank_gnt_i;
-  assign head_entry_o   = slot_entry_q[head_q];
-
-  // A granted read waits on a locked line, so after one refusal it ranks above
-  // the load pipes' reads. Loads lose at most one cycle to it.
-  assign read_refused_o = read_refused_q;
+  assign bank_req_o   = head_valid;
+  assign bank_write_o = !need_read;
+  assign bank_row_o   = {slot_line_q[head_q][SetW-1:0], slot_way_q[head_q]};
+  assign bank_sel_o   = need_read ? slot_partial_q[head_q] : slot_touched_q[head_q];
+  assign landed_o     = head_valid && !need_read && bank_gnt_i;
+  assign head_entry_o = slot_entry_q[head_q];
 
   // MERGE
-  // Read data is used straight from the banks in the cycle it returns and
-  // from read_hold_q when the write has to wait.
+  // The store port outranks every other bank requester, so the write always
+  // follows its read in the next cycle and merges the read data straight from
+  // the banks. No copy of it is kept.
   always_comb begin
     for (int unsigned w = 0; w < NumBanks; w++) begin
       for (int unsigned k = 0; k < 8; k++) begin
         bank_wdata_o[w][k*8+:8] = head_mask_i[w*8+k] ? head_data_i[(w*8+k)*8+:8] :
-            read_back_q ? bank_rdata_i[w][k*8+:8] : read_hold_q[w][k*8+:8];
+            bank_rdata_i[w][k*8+:8];
       end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_back_q) read_hold_q <= bank_rdata_i;
   end
 
   // SLOT STATE
@@ -112,12 +101,7 @@ module gl_st_buf_rmw
       head_q         <= '0;
       tail_q         <= '0;
       read_done_q    <= 1'b0;
-      read_back_q    <= 1'b0;
-      read_refused_q <= 1'b0;
     end else begin
-      read_back_q    <= head_valid && need_read && bank_gnt_i;
-      read_refused_q <= head_valid && need_read && !bank_gnt_i;
-
       if (head_valid && need_read && bank_gnt_i) read_done_q <= 1'b1;
 
       if (landed_o) begin
@@ -168,13 +152,40 @@ module gl_st_buf_rmw
   a_slots_in_order :
   assert property (disable iff (!rst_ni) !head_valid |-> slot_valid_q == '0);
 
-  a_back_after_read :
-  assert property (disable iff (!rst_ni) read_back_q |-> head_valid && read_done_q && !need_read);
+  // The merge takes the read data from the banks, so a read must be followed
+  // by its write in the very next cycle.
+  a_bank_granted :
+  assert property (disable iff (!rst_ni) bank_req_o |-> bank_gnt_i);
 
-  a_bank_stable :
-  assert property (disable iff (!rst_ni) bank_req_o && !bank_gnt_i |=> bank_req_o && $stable(
-      {bank_write_o, bank_row_o, bank_sel_o}
+  a_write_after_read :
+  assert property (disable iff (!rst_ni)
+    bank_req_o && !bank_write_o |=> bank_req_o && bank_write_o && $stable(
+      {bank_row_o, head_q}
   ));
+
+  // LOCK LIFETIME
+  // A slot is filled in the cycle after the StGrant result and shows its lock
+  // for at most StLockShown cycles: one cycle behind the older slot's write,
+  // a read and a write (chapter "State pipe", section "Line locks").
+  localparam int unsigned StLockShown = 3;
+  localparam int unsigned AgeW = 3;
+
+  logic [NumStLocks-1:0][AgeW-1:0] lock_age_q;  // cycles the slot has shown its lock
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_age_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumStLocks; s++) begin
+        lock_age_q[s] <= slot_valid_q[s] ? lock_age_q[s] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumStLocks; s++) begin : g_lock_check
+    a_lock_bound :
+    assert property (disable iff (!rst_ni) slot_valid_q[s] |-> lock_age_q[s] < AgeW'(StLockShown));
+  end
 
   a_write_known :
   assert property (disable iff (!rst_ni) bank_req_o && bank_write_o |-> !$isunknown(

@@ -5,7 +5,8 @@ CFG     ?= large
 TEST    ?= random
 SEED    ?= 1
 CYCLES  ?= 200000
-RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv gl_rr_arb.sv) \
+RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv gl_rr_arb.sv \
+             gl_ram_1p.sv gl_data_arr.sv) \
            $(sort $(wildcard $(ROOT)/rtl/gl_st_buf*.sv))
 TB      := gl_st_buf_model.sv gl_st_buf_tb.sv
 DEFS    := $(if $(filter small,$(CFG)),+define+GL_CFG_SMALL,)

@@ -13,6 +13,8 @@ module gl_st_buf_tb;
   localparam int unsigned RowW = SetW + WayW;
   localparam int unsigned PulseSlack = 3;  // cycles allowed from the event to its error pulse
   localparam int unsigned EmptySlack = 2;  // cycles allowed for empty_o to rise
+  localparam int unsigned StLandMax = 3;  // StGrant result to the write grant, at most
+  localparam int unsigned StRunMax = 4;  // store port cycles in a row on one bank, at most
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -43,7 +45,6 @@ module gl_st_buf_tb;
   logic       [      RowW-1:0]            bank_row;
   logic       [  NumBanks-1:0]            bank_sel;
   logic       [  NumBanks-1:0][WordW-1:0] bank_wdata;
-  logic                                   bank_urgent;
   logic                                   bank_gnt;
   logic       [  NumBanks-1:0][WordW-1:0] bank_rdata;
   logic                                   empty;
@@ -79,7 +80,6 @@ module gl_st_buf_tb;
     .bank_row_o          (bank_row),
     .bank_sel_o          (bank_sel),
     .bank_wdata_o        (bank_wdata),
-    .bank_urgent_o       (bank_urgent),
     .bank_gnt_i          (bank_gnt),
     .bank_rdata_i        (bank_rdata),
     .empty_o             (empty),
@@ -132,14 +132,13 @@ module gl_st_buf_tb;
   int unsigned res_extra;  // extra result delay, 0 to this many cycles
   int unsigned wake_max;  // wake delay after StWait, 1 to this many cycles
   int unsigned wake_err_pct;
-  int unsigned bank_gnt_pct;
+  int unsigned load_pct;  // an S1 read, a replay read or a line port request per cycle
+  bit load_on_stores;  // load reads aimed at the banks that the stores use
   int unsigned hold_pct;  // chance per cycle of toggling hold_i
   int unsigned word_span;  // words of a line that random stores use
-  bit bank_hold;
   bit op_hold;
   bit store_source;  // random stores on
   int unsigned race_pct;  // a store to a line meets its StGrant
-  bit urgent_exact;  // store reads urgent only while full or after a refusal
 
   // LINE POOL
   // Lines of the test, each with its own way. Two lines of one set never share a way.
@@ -293,16 +292,88 @@ module gl_st_buf_tb;
       end
     end
 
-    bank_dice = pct() < bank_gnt_pct;
+    // load reads and line port requests at the data array
+    for (int p = 0; p < NumPipes; p++) begin
+      s1_req[p]  = pct() < load_pct;
+      s1_bank[p] = load_bank();
+      s1_row[p]  = load_row();
+      s2_req[p]  = pct() < load_pct;
+      s2_bank[p] = load_bank();
+      s2_row[p]  = load_row();
+    end
+    coh_req = pct() < load_pct;
+    coh_row = load_row();
   end
 
-  // ------------------------------------------------------------------------
-  // DATA ARRAY MODEL
-  logic [LineBits-1:0] mem       [NumSets*(1<<WayW)];
-  logic [LineBits-1:0] mem_first [NumSets*(1<<WayW)];
-  logic                bank_dice;
+  function automatic logic [RowW-1:0] load_row();
+    return {SetW'($urandom), WayW'($urandom % NumWays)};
+  endfunction
 
-  assign bank_gnt = bank_req && rst_n && !bank_hold && bank_dice;
+  function automatic logic [BankW-1:0] load_bank();
+    if (load_on_stores) return BankW'($urandom % word_span);
+    return BankW'($urandom);
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // DATA ARRAY
+  // The banks' arbiters decide the store port's grants against load reads and
+  // line port requests. Read data comes from the memory model below.
+  logic [NumPipes-1:0]            s1_req;
+  logic [NumPipes-1:0][BankW-1:0] s1_bank;
+  logic [NumPipes-1:0][ RowW-1:0] s1_row;
+  logic [NumPipes-1:0]            s1_gnt;
+  logic [NumPipes-1:0]            s2_req;
+  logic [NumPipes-1:0][BankW-1:0] s2_bank;
+  logic [NumPipes-1:0][ RowW-1:0] s2_row;
+  logic [NumPipes-1:0]            s2_gnt;
+  logic                           coh_req;
+  logic [    RowW-1:0]            coh_row;
+  logic                           coh_gnt;
+  logic [NumPipes-1:0][WordW-1:0] s1_rdata_unused;
+  logic [NumPipes-1:0][WordW-1:0] s2_rdata_unused;
+  logic [NumBanks-1:0][WordW-1:0] st_rdata_unused;
+  logic [NumBanks-1:0][WordW-1:0] coh_rdata_unused;
+  logic [   WordW-1:0]            amo_rdata_unused;
+  logic                           amo_gnt_unused;
+
+  gl_data_arr #(
+    .Cfg(Cfg)
+  ) u_banks (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .s1_req_i   (s1_req),
+    .s1_bank_i  (s1_bank),
+    .s1_row_i   (s1_row),
+    .s1_gnt_o   (s1_gnt),
+    .s1_rdata_o (s1_rdata_unused),
+    .s2_req_i   (s2_req),
+    .s2_bank_i  (s2_bank),
+    .s2_row_i   (s2_row),
+    .s2_gnt_o   (s2_gnt),
+    .s2_rdata_o (s2_rdata_unused),
+    .st_req_i   (bank_req),
+    .st_write_i (bank_write),
+    .st_row_i   (bank_row),
+    .st_sel_i   (bank_sel),
+    .st_wdata_i (bank_wdata),
+    .st_gnt_o   (bank_gnt),
+    .st_rdata_o (st_rdata_unused),
+    .amo_req_i  (1'b0),
+    .amo_bank_i ('0),
+    .amo_i      ('0),
+    .amo_gnt_o  (amo_gnt_unused),
+    .amo_rdata_o(amo_rdata_unused),
+    .coh_req_i  (coh_req),
+    .coh_write_i(1'b0),
+    .coh_row_i  (coh_row),
+    .coh_wdata_i('0),
+    .coh_gnt_o  (coh_gnt),
+    .coh_rdata_o(coh_rdata_unused)
+  );
+
+  // MEMORY MODEL
+  logic [LineBits-1:0] mem      [NumSets*(1<<WayW)];
+  logic [LineBits-1:0] mem_first[NumSets*(1<<WayW)];
 
   // ------------------------------------------------------------------------
   // MONITOR
@@ -316,11 +387,11 @@ module gl_st_buf_tb;
     longint           due;
   } exp_lost_t;
 
-  exp_mis_t    exp_mis                                                              [$];
-  exp_lost_t   exp_lost                                                             [$];
-  bit          hold_prev;
-  bit          op_waiting;  // op presented and stopped in the cycle before
-  gl_st_op_t   op_prev;
+  exp_mis_t exp_mis[$];
+  exp_lost_t exp_lost[$];
+  bit hold_prev;
+  bit op_waiting;  // op presented and stopped in the cycle before
+  gl_st_op_t op_prev;
   int unsigned full_prev;  // occupancy bounds of the cycle before
   int unsigned full_high_prev;
   int unsigned stores_taken;
@@ -329,11 +400,70 @@ module gl_st_buf_tb;
   int unsigned lost_pulses;
   int unsigned mis_pulses;
   int unsigned stop_full_cycles;
-  int unsigned urgent_cycles;
-  int unsigned urgent_early_cycles;
-  bit          read_refused_prev;  // a store read was not granted in the last cycle
   int unsigned both_locks_cycles;
+  longint grant_cycles[$];  // StGrant result cycles of the entries not yet landed
+  int unsigned land_max;  // longest StGrant result to write grant, in cycles
+  int unsigned store_refused_loads;  // load and line port requests refused by the store port
+  int unsigned s1_granted;
+  int unsigned port_run[NumBanks];  // cycles in a row the store port has held the bank
+  int unsigned run_max;
   int unsigned grant_race_hits;  // stores in the cycle of their line's StGrant
+
+  // The ranks at a bank, from the specification: the store port, the atomic
+  // port (idle here), replay reads of pipe 0 then pipe 1, the line port, and
+  // S1 reads. The store port and the line port take all their banks or none.
+  function automatic void check_banks(longint n);
+    logic [NumBanks-1:0] st_on;
+    logic [NumBanks-1:0] taken;
+    logic [NumPipes-1:0] s2_expect;
+    bit                  coh_expect;
+
+    st_on = bank_req ? bank_sel : '0;
+    if (bank_gnt != bank_req)
+      fail_at($sformatf("store port request %b, grant %b", bank_req, bank_gnt));
+
+    taken = st_on;
+    for (int p = 0; p < NumPipes; p++) begin
+      s2_expect[p] = s2_req[p] && !taken[s2_bank[p]];
+      if (s2_req[p]) taken[s2_bank[p]] = 1'b1;
+    end
+    if (s2_gnt != s2_expect) fail_at($sformatf("replay grants %b, expected %b", s2_gnt, s2_expect));
+
+    coh_expect = coh_req && taken == '0;
+    if (coh_gnt != coh_expect)
+      fail_at($sformatf("line port grant %b, expected %b", coh_gnt, coh_expect));
+    if (coh_expect) taken = '1;
+
+    for (int b = 0; b < NumBanks; b++) begin
+      int unsigned asked = 0;
+      int unsigned given = 0;
+      for (int p = 0; p < NumPipes; p++) begin
+        if (!s1_req[p] || s1_bank[p] != BankW'(b)) continue;
+        asked++;
+        if (s1_gnt[p]) given++;
+      end
+      if (given != ((asked != 0 && !taken[b]) ? 1 : 0))
+        fail_at(
+            $sformatf(
+            "bank %0d: %0d S1 reads asked, %0d granted, bank taken %b", b, asked, given, taken[b]));
+    end
+
+    s1_granted += $countones(s1_gnt);
+
+    // requests that lost to the store port
+    for (int p = 0; p < NumPipes; p++) begin
+      if (s1_req[p] && st_on[s1_bank[p]]) store_refused_loads++;
+      if (s2_req[p] && st_on[s2_bank[p]]) store_refused_loads++;
+    end
+    if (coh_req && st_on != '0) store_refused_loads++;
+
+    for (int b = 0; b < NumBanks; b++) begin
+      port_run[b] = (bank_gnt && bank_sel[b]) ? port_run[b] + 1 : 0;
+      if (port_run[b] > run_max) run_max = port_run[b];
+      if (port_run[b] > StRunMax)
+        fail_at($sformatf("store port holds bank %0d for %0d cycles in a row", b, port_run[b]));
+    end
+  endfunction
 
   task automatic monitor_reset();
     if (!st_stop) fail_at("st_stop_o low in reset");
@@ -351,7 +481,8 @@ module gl_st_buf_tb;
     op_waiting = 0;
     full_prev = 0;
     full_high_prev = 0;
-    read_refused_prev = 0;
+    grant_cycles.delete();
+    foreach (port_run[b]) port_run[b] = 0;
     hold_prev = hold;
     last_res_due = 0;
     bank_rdata <= '0;
@@ -377,22 +508,10 @@ module gl_st_buf_tb;
       if (st_stop && !hold && !hold_prev && high < NumSt && full_high_prev < NumSt) begin
         fail_at($sformatf("st_stop_o high with at most %0d of %0d entries held", high, NumSt));
       end
-      if (low >= NumSt && full_prev >= NumSt && !bank_urgent)
-        fail_at("bank_urgent_o low with the buffer full");
-      // Urgency only reorders reads, so it is checked while a read is asked.
-      // Reported once a run and counted in the summary. A read refused in the
-      // last cycle is urgent too, so a locked line waits at most one cycle on loads.
-      if (read_refused_prev && bank_req && !bank_write && !bank_urgent)
-        fail_at("bank_urgent_o low after a refused store read");
-      if (urgent_exact && bank_urgent && bank_req && !bank_write && high < NumSt
-          && full_high_prev < NumSt && !read_refused_prev) begin
-        if (urgent_early_cycles++ == 0)
-          fail_at($sformatf("bank_urgent_o high with at most %0d of %0d entries held", high, NumSt
-                  ));
-      end
       if (st_stop && low >= NumSt) stop_full_cycles++;
-      if (bank_urgent) urgent_cycles++;
-      read_refused_prev = bank_req && !bank_write && !bank_gnt;
+
+      // bank arbitration
+      check_banks(n);
 
       // status
       if (model.pending != 0 && empty)
@@ -412,7 +531,10 @@ module gl_st_buf_tb;
       if (res_valid) begin
         automatic pipe_res_t item = res_queue.pop_front();
         model.result(n, item.entry, item.kind, item.way);
-        if (item.kind == StGrant) grants++;
+        if (item.kind == StGrant) begin
+          grants++;
+          grant_cycles.push_back(n);
+        end
         if (item.kind == StWait) begin
           automatic wake_item_t wake_item;
           wake_item.entry = item.entry;
@@ -467,6 +589,15 @@ module gl_st_buf_tb;
             if (lock_valid[s] && {lock_line[s][SetW-1:0], lock_way[s]} == bank_row) locked = 1;
           end
           if (!locked) fail_at($sformatf("write of row %h lands without its lock", bank_row));
+          if (grant_cycles.size() == 0) begin
+            fail_at("store write with no grant outstanding");
+          end else begin
+            automatic longint waited = n - grant_cycles.pop_front();
+            if (waited > land_max) land_max = int'(waited);
+            if (waited > StLandMax)
+              fail_at($sformatf(
+                      "store write %0d cycles after its StGrant, bound %0d", waited, StLandMax));
+          end
           model.bank(n, 1'b1, bank_row, bank_sel, bank_wdata, mem[bank_row]);
           for (int w = 0; w < NumBanks; w++) begin
             if (bank_sel[w]) mem[bank_row][w*WordW+:WordW] = bank_wdata[w];
@@ -593,7 +724,6 @@ module gl_st_buf_tb;
   task automatic drain(int unsigned limit = 20000);
     int unsigned waited = 0;
     store_source = 0;
-    bank_hold = 0;
     op_hold = 0;
     hold_pct = 0;
     while ((model.pending != 0 || st_presented || st_queue.size() != 0 || exp_mis.size() != 0
@@ -630,10 +760,11 @@ module gl_st_buf_tb;
         "%s seed %0d: %0d cycles, %0d stores (%0d merged), %0d ops, %0d grants, %0d landed, %0d dropped",
         test_name, seed, cyc, stores_taken, model.merged_stores, ops_taken, grants,
         model.landed_segs, model.dropped_segs);
+    $display("%s seed %0d: %0d misaligned and %0d lost pulses, %0d full, %0d both-lock cycles",
+             test_name, seed, mis_pulses, lost_pulses, stop_full_cycles, both_locks_cycles);
     $display(
-        "%s seed %0d: %0d misaligned and %0d lost pulses, %0d full, %0d urgent (%0d not full), %0d both-lock cycles",
-        test_name, seed, mis_pulses, lost_pulses, stop_full_cycles, urgent_cycles,
-        urgent_early_cycles, both_locks_cycles);
+        "%s seed %0d: write at most %0d cycles after StGrant, %0d bank requests refused by stores, store port run at most %0d",
+        test_name, seed, land_max, store_refused_loads, run_max);
     if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;
@@ -661,14 +792,17 @@ module gl_st_buf_tb;
     res_extra = 3;
     wake_max = 40;
     wake_err_pct = 0;
-    bank_gnt_pct = 70;
+    load_pct = 50;
+    load_on_stores = 0;
     hold_pct = 0;
     word_span = 8;
-    bank_hold = 0;
     op_hold = 0;
     store_source = 0;
     race_pct = 0;
-    urgent_exact = 0;
+    land_max = 0;
+    store_refused_loads = 0;
+    s1_granted = 0;
+    run_max = 0;
     st_presented = 0;
     st_valid = 0;
     st = '0;
@@ -678,7 +812,14 @@ module gl_st_buf_tb;
     wake = '0;
     wake_err = '0;
     op_stop = 0;
-    bank_dice = 0;
+    s1_req = '0;
+    s1_bank = '0;
+    s1_row = '0;
+    s2_req = '0;
+    s2_bank = '0;
+    s2_row = '0;
+    coh_req = 0;
+    coh_row = '0;
     bank_rdata = '0;
     fwd_wpa = '0;
     // SRAM contents are never reset

@@ -45,7 +45,6 @@ task automatic test_directed();
   wait_weight  = 0;
   retry_weight = 0;
   op_stop_pct  = 0;
-  bank_gnt_pct = 100;
 
   for (int w = 0; w < 8; w++) begin
     foreach (masks[m]) begin
@@ -103,25 +102,22 @@ task automatic test_random();
   require(model.dropped_segs != 0, "entries dropped");
 endtask
 
-// Bank grants and ops are withheld until every entry is taken, over more
-// lines than entries. Store reads are urgent while the buffer is full and
-// only then.
+// Ops are withheld, or answered late, until every entry is taken, over more
+// lines than entries.
 task automatic test_full();
   make_pool(2 * NumSt + 4, 4);
-  urgent_exact = 1;
   st_pct = 90;
   store_source = 1;
   for (int round = 0; round < 8; round++) begin
-    if (round % 2 == 0) bank_hold = 1;
-    else op_hold = 1;
+    if (round % 2 == 0) op_hold = 1;
+    else res_extra = 30;
     step(200 + $urandom % 200);
-    bank_hold = 0;
     op_hold = 0;
-    bank_gnt_pct = round % 3 == 0 ? 20 : 70;
+    res_extra = 3;
+    load_pct = round % 3 == 0 ? 90 : 50;
     step(100 + $urandom % 300);
   end
   require(stop_full_cycles != 0, "buffer full");
-  require(urgent_cycles != 0, "bank_urgent_o");
 endtask
 
 // Most entries wait on an MSHR, and a third of the wakes carry the fill error.
@@ -201,7 +197,8 @@ task automatic test_hold();
   step(8000);
 endtask
 
-// Every op is granted and bank grants are slow, so both lock slots fill.
+// Every op is granted at once, so a second grant often comes while the
+// first store still reads and writes, and both lock slots fill.
 task automatic test_locks();
   make_pool(12, 6);
   store_source = 1;
@@ -211,9 +208,33 @@ task automatic test_locks();
   retry_weight = 0;
   op_stop_pct = 0;
   res_extra = 0;
-  bank_gnt_pct = 25;
   step(8000);
   require(both_locks_cycles != 0, "both lock slots in use");
+endtask
+
+// Both load pipes ask for S1 and replay reads, and the line port asks, in
+// every cycle, all on the two banks that the stores use. Every grant is
+// answered at once, so both lock slots fill. Each store must still write
+// within its bound after its StGrant, which the monitor checks for every
+// write, and loads must get the banks between the store accesses.
+task automatic test_busy_bank();
+  make_pool(12, 6);
+  store_source = 1;
+  st_pct = 60;
+  word_span = 2;
+  load_pct = 100;
+  load_on_stores = 1;
+  grant_weight = 1;
+  wait_weight = 0;
+  retry_weight = 0;
+  op_stop_pct = 0;
+  res_extra = 0;
+  step(8000);
+  require(grants > 1000, "a thousand grants");
+  require(both_locks_cycles != 0, "both lock slots in use");
+  require(store_refused_loads > 1000, "loads refused by the store port");
+  require(run_max == StRunMax, "the longest store port run");
+  require(s1_granted > 1000, "S1 reads granted between store accesses");
 endtask
 
 task automatic run_test(string name);
@@ -229,6 +250,7 @@ task automatic run_test(string name);
     "reset_landing": test_reset_landing();
     "hold": test_hold();
     "locks": test_locks();
+    "busy_bank": test_busy_bank();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
