@@ -676,7 +676,9 @@ Address Register       Access Use
      - 0
      - W1C
      - 0
-     - a flit that the current state does not expect was dropped
+     - a flit that the current state does not expect was dropped, or a
+       CompData granted a state that does not fit its request (chapter
+       "Fabric protocol", section "Grant checks")
    * -
      - ``FILL``
      - 1
@@ -978,7 +980,10 @@ Enum                Value Name
 
 Values not listed are never sent by the cache. An inbound flit with an
 unlisted value, or one that the current state does not expect, is dropped and
-sets ``PROTOCOL``.
+sets ``PROTOCOL``. The ``grant`` of a CompData is the exception. A grant that
+does not fit the request, including an unlisted value, sets ``PROTOCOL`` but
+the CompData is taken, as the chapter "Fabric protocol", section "Grant
+checks", describes.
 
 Link handshake
 ~~~~~~~~~~~~~~

@@ -44,7 +44,8 @@ field         bits  meaning
 ``op``        3     ``gl_req_op_e``
 ``txn``       5     MSHR or victim buffer entry; zero for Evict
 ``line``      50    PA[55:6]
-``crit_beat`` 1     beat the home sends first; reads only, zero otherwise
+``crit_beat`` 1     beat the home sends first; zero for an Upgrade and for
+                    every request that is not a read
 ============= ===== =============================================================
 
 SNP (``gl_snp_flit_t``)
@@ -274,9 +275,7 @@ stale entry     error              error          error             error       
 no entry        error              error          error             error        error
 =============== ================== ============== ================= ============ ============
 
-A CompData that grants M to a ReadShared, or S to a ReadUnique or converted
-upgrade, is an error too. CompAck for CompData leaves when both beats have
-arrived, before the install, and the fill buffer entry answers snoops until the
+CompAck for CompData leaves when both beats have arrived, before the install, and the fill buffer entry answers snoops until the
 install has written the state. CompAck for Comp leaves only after the state
 pipe has written M, because nothing else holds the grant for a snoop to see.
 
@@ -294,10 +293,62 @@ count of an earlier WbGo.
 
 An error is handled the same way wherever it is found: the flit is dropped, the
 sticky protocol error bit is set and an assertion fires in simulation. The
-cache then carries on. A CompData with its error flag set is not a protocol
-error: its load and atomic targets get ERROR, store buffer entries for the line
-are dropped with a sticky error and its address, nothing is installed and
-CompAck is still sent.
+cache then carries on. A CompData whose grant does not fit its request is the
+exception, and the next section gives what happens to it. A CompData with its
+error flag set is not a protocol error: its load and atomic targets get ERROR,
+store buffer entries for the line are dropped with a sticky error and its
+address, nothing is installed and CompAck is still sent.
+
+Grant checks
+~~~~~~~~~~~~
+
+The MSHR checks the ``grant`` of every CompData beat that has no error flag
+against the request it sent. A converted upgrade counts as a ReadUnique,
+whichever op it carried on REQ. Comp carries no state and always grants M, so
+it has nothing to check.
+
+A grant that does not fit cannot simply be dropped like other unexpected
+flits. The home has already changed its directory and will send no second
+answer, so dropping the CompData would leave the MSHR and its targets waiting
+for good. The cache therefore takes the data, sets the sticky protocol error
+bit (``ERR_STATUS.PROTOCOL``) and installs the state in the table below
+instead of the grant. The fill buffer line holds that state from the first
+beat, so a snoop that meets the line before its install is answered for it. We
+chose each state so that the cache never holds more than the home can have
+recorded and never drops dirty data that the home believes it holds. No
+simulation assertion fires for a grant, so that a testbench can inject one.
+
+=============================== ============== ====== ===========================
+request                         grant          error  installed
+=============================== ============== ====== ===========================
+ReadShared                      S or E         no     as granted
+ReadShared                      M              yes    O
+ReadUnique or converted upgrade E or M         no     as granted
+ReadUnique or converted upgrade S              yes    S
+any read                        I, O or unused yes    nothing, as for a fill that
+                                                      a snoop has left in I
+=============================== ============== ====== ===========================
+
+The reasons are these.
+
+* M to a ReadShared. The home grants M only with dirty data passed from
+  another owner, and it lists this cache as the only owner. Installing S or E
+  would drop that data on the next snoop or eviction. O keeps the data dirty
+  and owned, with no write permission that the cache did not ask for. A store
+  to the line then sends an Upgrade, which the home answers with Comp.
+* S to a ReadUnique or a converted upgrade. The home lists this cache as a
+  sharer, so it may not write. S is installed, and the store and atomic targets
+  ask again after the install, find S and send an Upgrade.
+* I, O or an unused code. The grant names no state that the home could have
+  recorded for this cache, so nothing is installed. The line is not kept, and
+  no way can ever write over data that another cache owns.
+
+In every case CompAck is sent as usual, load targets are answered with the
+CompData's data, and store and atomic targets are woken when the install pass
+ends, as after a correct grant. A woken store or atomic then asks the
+state pipe for its line again and is handled as any new request, so no target
+waits for an answer that will not come. Grants with the error flag set are not
+checked, since such a CompData installs nothing.
 
 Cache ordering rules
 --------------------

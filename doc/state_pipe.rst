@@ -103,6 +103,8 @@ source in this list that can go is admitted.
      - kept from the first admission
    * - woken snoop (wait slot)
      - kept from the first admission
+   * - owed read-out, oldest owed line first
+     - a snoop data buffer line
    * - SNP in
      - an RSP slot and an owed data slot
    * - second install pass
@@ -111,8 +113,6 @@ source in this list that can go is admitted.
      - a victim buffer line and a REQ slot (also taken by an upgrade)
    * - first pass that found no victim before
      - a victim buffer line and a REQ slot
-   * - owed read-out
-     - a snoop data buffer line, in a cycle without a snoop in T1
    * - WbGo pass
      - nothing
    * - store buffer op
@@ -126,7 +126,7 @@ A notice slot is never reserved, because a full notice queue folds into one
 ``all_lines`` notice. The bank queue has an entry for every fill buffer,
 victim buffer and snoop data buffer line, so it never fills either.
 
-Three exceptions to this order keep installs, owed data and stores moving.
+Three exceptions to this order keep installs, writebacks and stores moving.
 
 * A second pass that was refused in one cycle goes ahead of a new install in
   the next. A new install goes ahead of a waiting second pass for one cycle,
@@ -138,18 +138,16 @@ Three exceptions to this order keep installs, owed data and stores moving.
   and the install is admitted ahead of it. The counter clears when an
   install is admitted or none waits. Woken snoops and the replay register
   still go first.
-* The lowest sources, the owed read-out, the WbGo pass, the store op and the
-  atomic op, get a turn too. A second counter (``low_passed_q``) counts the
-  new snoops and installs admitted while one of them could go, that is an
-  owed read-out with a free snoop data buffer line, a WbGo pass, a store op
-  with no snoop waiting in a slot, or an atomic op that may pass the wait
+* The lowest sources, the WbGo pass, the store op and the atomic op, get a
+  turn too. A second counter (``low_passed_q``) counts the new snoops and
+  installs admitted while one of them could go, that is a WbGo pass, a store
+  op with no snoop waiting in a slot, or an atomic op that may pass the wait
   slots and has its reservations. Once it reaches ``LowPassLimit`` (8), new
   snoops and installs stand back, and the first of the lowest sources in
   the order above is admitted in the next cycle that the replay register, a
-  woken snoop and a row write leave open.
-  A snoop still in T1 holds off the read-out for that one cycle. A second
-  pass may still take a row-write cycle, where neither could go. The counter
-  clears when either is admitted or neither waits.
+  woken snoop, an owed read-out and a row write leave open. A second pass
+  may still take a row-write cycle, where none of them could go. The
+  counter clears when one of them is admitted or none waits.
 
 The install turn exists because a same-set operation costs three cycles. An
 operation admitted right behind one on the same set is sent back from T1 and
@@ -170,16 +168,15 @@ the large build is done after 2000 cycles.
 
 The lowest sources need their own turn for the same reason. Snoops to one
 set every two cycles filled every open T0 cycle, so no store op was admitted
-in 5000 cycles while every snoop was still answered within 20 cycles. Data
-owed to a way stayed there just as long, and loads and stores to that line
-were retried until the watchdog stopped the test. With the turn, the longest
+in 5000 cycles while every snoop was still answered within 20 cycles. With
+the turn, the longest
 wait of a store op in the store snoop flood tests is under 50 cycles. A turn
 costs one T0 cycle in nine, plus a return to T0 when the next snoop is on the
 same set, so the longest snoop answer in the same-set store tests rises from
 20 to 26 cycles, still below the bound of 32.
 
-The WbGo pass ranks right below the owed read-out for the same reason as
-the read-out. It sends data that the fabric already waits for, because the
+The WbGo pass ranks first among the lowest sources. It sends data that the
+fabric already waits for, because the
 home keeps the line busy from WbGo until the WbData, and it needs no
 reservation, since the bank queue has an entry for every victim buffer line.
 It ranks above the store and atomic ops, which open new work on lines and
@@ -188,10 +185,101 @@ can wait, and it shares their turn so that snoops cannot keep it out.
 The store buffer and the atomic unit never compete in practice, because the
 unit sends nothing until the store buffer is empty and holds it there.
 
-The owed data slots (8) are our addition to the plan. A snoop answered while
-both snoop data buffer lines are busy leaves its data in its way or fill
-buffer line, and the slot holds the snoop id and the place. A snoop therefore
-stops at T0 only when eight owed lines already wait behind a stopped DAT out.
+Owed data
+---------
+
+A snoop whose data finds no free snoop data buffer line in T1 is answered at
+once and leaves its data where it is, in its way (with the owing flag) or in
+its fill buffer line. One of eight owed data slots (``NumOwed``) holds the
+snoop id and the place. Every snoop reserves a slot at T0, so a snoop stops
+at T0 only when eight owed lines already wait behind a stopped DAT out. The
+owed read-out later copies the data into a snoop data buffer line, from the
+banks for a way and straight from the line for a fill buffer line, and DAT
+out sends it as SnpData.
+
+Owed data must reach the home in bounded time, because the home keeps the
+line busy until it arrives. Three rules give the bound.
+
+* Owed lines are read out oldest first, in the order of the T2 cycles that
+  left them owed. An age matrix over the slots picks the oldest line whose
+  read-out is not already in the pipe.
+* While an owed line waits for its read-out, a snoop in T1 takes no snoop
+  data buffer line, and its data is owed too. A newer snoop therefore never
+  takes the line that an older one waits for.
+* The owed read-out ranks at T0 right below the woken snoops, above SNP in
+  and the installs, in every cycle in which a snoop data buffer line is
+  free. It needs no other reservation.
+
+DAT out takes the snoop data buffer lines ahead of the victim buffer, and
+sends the two beats of a line back to back.
+
+The bound holds over any run of cycles in which DAT out accepts a beat in
+every cycle and the line port of the data array is granted in every cycle in
+which it asks. Within such a run, every owed line leaves DAT out (its second
+beat transfers) within ``OwedBound`` cycles of the later of the run's start
+and the T2 cycle that left it owed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Term
+     - Large build
+     - Small build
+   * - line port grants queued ahead of a read, ``2 NumFillBuf + NumVictBuf + NumSnpDataBuf - 1``
+     - 17
+     - 7
+   * - one occupancy of a snoop data buffer line, ``Occupy``
+     - 31
+     - 21
+   * - from a free snoop data buffer line to the next read-out, ``Gap``
+     - 17
+     - 17
+   * - ``OwedBound`` = 5 ``Occupy`` + 4 ``Gap``
+     - 223
+     - 173
+
+We reason as follows.
+
+* An owed line has at most seven older owed lines, since there are eight
+  slots, and at most two lines already in the snoop data buffer. No other
+  snoop takes a snoop data buffer line while it waits. It is therefore at
+  most the tenth line through the two snoop data buffer lines, and its own
+  line is claimed after at most four occupancies and four gaps of the
+  slower buffer line, plus its own occupancy.
+* ``Occupy`` runs from the read-out's admission to the last beat on DAT
+  out. T0 to T2 takes 2 cycles, or 4 with one return through the replay
+  register (a second return cannot happen, since T0 admits nothing in the
+  cycle of the first). The bank read waits behind at most the queue entries
+  ahead of it, each fill taking two grants (victim read and fill write), and
+  then takes 3 cycles to its grant, the read data and the full buffer line.
+  DAT out then finishes the other snoop data buffer line (2 beats) and a
+  started line's second beat, its output buffer drains (2), and the two
+  beats leave. That is ``2 NumFillBuf + NumVictBuf + NumSnpDataBuf + 13``.
+  A fill buffer line is copied in T2 and needs none of the bank terms.
+* ``Gap`` runs from the cycle in which a snoop data buffer line becomes free
+  to the read-out's admission. No new snoop is admitted in between, because
+  the read-out ranks above SNP in. The replay register, the woken snoops and
+  the row writes of the two operations already in T1 and T2 can go first.
+  Each of the ``NumLocks`` (4) woken snoops takes a T0 cycle and may cost a
+  row-write cycle and a return, and each operation in T1 or T2 may cost two
+  cycles, so ``Gap`` is at most ``3 NumLocks + 5``.
+
+The read-out ranks above SNP in only while a snoop data buffer line is free,
+that is at most once per line that DAT out sends, so it takes at most every
+second T0 cycle from snoops while DAT out is open, and none while DAT out
+stops. Snoop answers, which must meet the 32-cycle bound with DAT out held,
+do not depend on it. A cycle in which DAT out stops or the line port is
+refused ends the run, and no bound is given across it. The line port ranks
+below load replays, store writes and AMO writes (chapter "Microarchitecture",
+section "Data array priority"), so the time that the core's traffic takes
+from it adds to the wait.
+
+The concurrent assertion ``a_owed_bound`` in ``gl_coh`` counts, per owed
+slot, the cycles of the current run since the line became owed and fires
+when a line has not left after ``OwedBound`` cycles. The unit test
+``coh_owed_bound`` measures the longest wait with DAT out open and a snoop
+that owes data offered in every cycle.
 
 T1: compare and decide
 ----------------------
@@ -243,7 +331,8 @@ I), the victim buffer (unless already stale).
   when the line is free. While any snoop waits, ``snp_wait_o`` is high and
   the lock owners open no new lock or hold window, except that an SC with a
   valid reservation may lock its held line.
-* Data goes to a free snoop data buffer line. With none free, the data stays
+* Data goes to a free snoop data buffer line. With none free, or while an
+  owed line waits for its read-out (section "Owed data"), the data stays
   where it is: the way is written with the owing flag, or the fill buffer
   line keeps it. The snoop is answered at once either way.
 * A snoop that leaves a way in I while an MSHR holds an Upgrade for the line
@@ -255,9 +344,8 @@ A first install pass decides as follows.
 
 #. If its fill buffer line owes snoop data, the pass goes back to waiting
    and releases its reservations. The line is not offered again until its
-   owed read-out has copied the data out. The read-out ranks below first
-   passes at T0, so a line retried in every open cycle kept it out, and the
-   snoop's data was never sent.
+   owed read-out has copied the data out, so a pass retried in every open
+   cycle cannot hold up the read-out.
 #. If a snoop has left the granted state in I, nothing is installed and the
    pass only signals ``inst_done_o``.
 #. Otherwise an invalid way is taken first (state I, not owing, not being
@@ -491,7 +579,9 @@ T0 follows the RTL in these details.
   line as a fill does.
 * New snoops stand back once ``InstPassLimit`` of them went ahead of a
   waiting install.
-* The owed read-out is skipped in a cycle with a snoop in T1.
+* The owed read-out is skipped in a cycle with a snoop in T1, ranks below
+  the installs and takes the lowest free slot first. The order of the
+  section "Owed data" was set after the model run.
 * The store buffer and the atomic source send no request while a snoop waits
   in a slot, except an SC with its reservation on its held line. T1 then
   grants without looking at the wait slots, and the lock is seen from the
