@@ -334,6 +334,38 @@ module gl_mshr
   assign dat_fire   = dat_valid_i && !dat_stop_o;
   assign dat_take   = dat_fire && dat_expected;
 
+  // GRANT CHECK
+  // A grant that does not fit the request is taken, not dropped, because the home sends no
+  // second answer. The state installed is one that the home's directory can hold for us.
+  logic      dat_unique;  // ReadUnique or converted upgrade
+  gl_moesi_e dat_grant;
+  logic      grant_bad;
+
+  always_comb begin
+    dat_unique = mshr_op[dat_index] != ReqReadShared;
+    dat_grant  = MoesiI;
+    grant_bad  = 1'b1;
+    case (dat_flit_i.grant)
+      MoesiS: begin
+        dat_grant = MoesiS;
+        grant_bad = dat_unique;
+      end
+      MoesiE: begin
+        dat_grant = MoesiE;
+        grant_bad = 1'b0;
+      end
+      MoesiM: begin
+        dat_grant = dat_unique ? MoesiM : MoesiO;
+        grant_bad = !dat_unique;
+      end
+      default: begin
+        dat_grant = MoesiI;
+        grant_bad = 1'b1;
+      end
+    endcase
+    if (dat_flit_i.error) grant_bad = 1'b0;
+  end
+
   // COMP IN
   logic comp_take;
   logic comp_bad;
@@ -518,7 +550,7 @@ module gl_mshr
     .beat_dead_i      (beat_dead),
     .beat_count_i     (beat_count),
     .beat_i           (dat_beat),
-    .beat_grant_i     (dat_flit_i.grant),
+    .beat_grant_i     (dat_grant),
     .beat_error_i     (dat_flit_i.error),
     .beat_data_i      (dat_flit_i.data),
     .alloc_entry_o    (fb_alloc_index),
@@ -571,7 +603,7 @@ module gl_mshr
     amo_wake_err_d  = fill_amo_wake_err;
     err_fill_d      = fill_failed;
     err_fill_line_d = fill_failed ? beat_line : err_fill_line_q;
-    err_proto_d     = (dat_fire && !dat_expected) || comp_bad;
+    err_proto_d     = (dat_fire && !dat_expected) || (dat_take && grant_bad) || comp_bad;
   end
 
   // REGISTERS
@@ -695,6 +727,18 @@ module gl_mshr
     assert property (req_valid[r] |->
         ((alloc_res[r] == MissRetry) == !(to_mshr[r] || to_pend[r] || to_fb[r])));
   end
+
+  // an Upgrade asks for no beat
+  a_upgrade_crit_zero :
+  assert property (req_valid_o && req_flit_o.op == ReqUpgrade |-> !req_flit_o.crit_beat);
+
+  // a bad grant is flagged, a ReadShared never gets M, and a grant is changed only when bad
+  a_grant_flagged :
+  assert property (dat_take && grant_bad |=> err_proto_o);
+  a_grant_shared_not_m :
+  assert property (dat_take && !dat_unique |-> dat_grant != MoesiM);
+  a_grant_kept :
+  assert property (dat_take && !dat_flit_i.error && !grant_bad |-> dat_grant == dat_flit_i.grant);
 
   // state pipe completes only what it was given, fills are checked in the fill buffer
   a_inst_done_known :

@@ -159,7 +159,7 @@ module gl_mshr_entry
       acking_o[i] = state_q[i] == MsAck;
       line_o[i] = miss_q[i].line;
       op_o[i] = miss_q[i].op;
-      crit_beat_o[i] = miss_q[i].list.tgt[0].offset[OffW-1];
+      crit_beat_o[i] = miss_q[i].op != ReqUpgrade && miss_q[i].list.tgt[0].offset[OffW-1];
       count_o[i] = miss_q[i].list.count;
     end
     has_fb_o = has_fb_q;

@@ -197,6 +197,7 @@ module gl_mshr_tb;
   bit    reset_mode;
   bit    notice_mode;
   bit    starve_mode;
+  bit    grant_mode;
   bit    issuing;
 
   // probabilities in percent
@@ -252,6 +253,7 @@ module gl_mshr_tb;
     gl_moesi_e grant;
     miss_c     miss;
     bit        bogus;
+    bit        unique_req;  // ReadUnique or converted upgrade
   } beat_t;
   beat_t beats    [$];
   beat_t dat_cur;
@@ -327,6 +329,10 @@ module gl_mshr_tb;
   int n_loads_held;  // load refused by the hold although it had room
   int n_held_perm_taken;  // permission miss took an entry while loads were held
   int n_hold_lapsed;
+  int n_grant_m_shared;  // bad grants taken, by kind
+  int n_grant_s_unique;
+  int n_grant_s_convert;
+  int n_grant_none;
 
   // notice marks: a mark arriving while covered loads remain merges into their cover
   load_c mark_loads[$];  // covered, maybe answered since
@@ -880,6 +886,32 @@ module gl_mshr_tb;
     end
   endtask
 
+  // GRANT CHECKS
+  // The state the protocol chapter's grant table installs, and whether the grant is an error.
+  function automatic gl_moesi_e installed_state(bit unique_req, logic [2:0] grant);
+    if (grant == 3'(MoesiS)) return MoesiS;
+    if (grant == 3'(MoesiE)) return MoesiE;
+    if (grant == 3'(MoesiM)) return unique_req ? MoesiM : MoesiO;
+    return MoesiI;
+  endfunction
+
+  function automatic bit grant_is_error(bit unique_req, logic [2:0] grant);
+    if (grant == 3'(MoesiE)) return 1'b0;
+    if (grant == 3'(MoesiS)) return unique_req;
+    if (grant == 3'(MoesiM)) return !unique_req;
+    return 1'b1;
+  endfunction
+
+  // a grant that does not fit, or an unused code
+  function automatic logic [2:0] bad_grant(bit unique_req);
+    int pick;
+    pick = urand(0, 9);
+    if (pick < 5) return unique_req ? 3'(MoesiS) : 3'(MoesiM);
+    if (pick < 7) return 3'(MoesiI);
+    if (pick < 8) return 3'(MoesiO);
+    return 3'(urand(5, 7));
+  endfunction
+
   task automatic schedule_fill(miss_c m, bit upgrade_data);
     int last_due;
     int first_due;
@@ -899,12 +931,15 @@ module gl_mshr_tb;
     if (upgrade_data || m.op == ReqUpgrade) grant = MoesiM;
     else if (m.op == ReqReadUnique) grant = chance(50) ? MoesiE : MoesiM;
     else grant = chance(50) ? MoesiS : MoesiE;
+    if (grant_mode && chance(30))
+      grant = gl_moesi_e'(bad_grant(upgrade_data || m.op != ReqReadShared));
     for (int k = 0; k < 2; k++) begin
       beat_t b;
-      b.txn   = m.txn;
-      b.beat  = k == 0 ? crit : 1 - crit;
-      b.due   = k == 0 ? first_due : last_due;
-      b.miss  = m;
+      b.unique_req = upgrade_data || m.op != ReqReadShared;
+      b.txn = m.txn;
+      b.beat = k == 0 ? crit : 1 - crit;
+      b.due = k == 0 ? first_due : last_due;
+      b.miss = m;
       b.bogus = 1'b0;
       // both beats fail, or only the second one
       b.error = err_kind < 6 || (err_kind < 9 && k == 1);
@@ -938,7 +973,11 @@ module gl_mshr_tb;
     else if (by_txn[index] != null) fail($sformatf("REQ txn %0d is already in use", index));
     if (req_flit.op != m.op)
       fail($sformatf("REQ op %s, reference %s", req_flit.op.name(), m.op.name()));
-    if (req_flit.crit_beat != m.first_half) fail("REQ critical beat is not the first target's");
+    if (m.op == ReqUpgrade) begin
+      if (req_flit.crit_beat != 1'b0) fail("Upgrade carries a critical beat");
+    end else if (req_flit.crit_beat != m.first_half) begin
+      fail("REQ critical beat is not the first target's");
+    end
     if (index >= NumMshr) return;
 
     m.requested   = 1'b1;
@@ -996,8 +1035,17 @@ module gl_mshr_tb;
     if (m.beats == 2'b00) half_lines++;
     m.beats[b] = 1'b1;
     m.error[b] = dat_cur.error;
-    m.grant    = dat_cur.grant;
-    m.upgrade  = 1'b0;
+    m.grant    = installed_state(dat_cur.unique_req, 3'(dat_cur.grant));
+    if (!dat_cur.error && grant_is_error(dat_cur.unique_req, 3'(dat_cur.grant))) begin
+      proto_expect = 1'b1;
+      if (m.beats == 2'b11) begin
+        if (m.grant == MoesiO) n_grant_m_shared++;
+        else if (m.grant == MoesiS && m.op == ReqUpgrade) n_grant_s_convert++;
+        else if (m.grant == MoesiS) n_grant_s_unique++;
+        else n_grant_none++;
+      end
+    end
+    m.upgrade = 1'b0;
     if (m.beats == 2'b11) begin
       m.full_cycle = cyc;
       half_lines--;
@@ -1439,6 +1487,7 @@ module gl_mshr_tb;
     void'($urandom(seed));
     stream_mode = test == "stream";
     inject_mode = test == "proto";
+    grant_mode  = test == "grant";
     reset_mode  = test == "reset";
     notice_mode = test == "notice";
     starve_mode = test == "starve";
@@ -1581,6 +1630,14 @@ module gl_mshr_tb;
         n_upgrade_refused, n_unique_queued, n_loads_held, n_held_perm_taken, n_hold_lapsed);
     if (test == "upgrade_full" && (n_upgrade_refused == 0 || n_unique_queued == 0))
       fail("Upgrade run missed one of its cases");
+    if (grant_mode) begin
+      $display(
+          "bad grants taken: M to ReadShared %0d, S to ReadUnique %0d, S to a converted upgrade %0d, I, O or unused %0d",
+          n_grant_m_shared, n_grant_s_unique, n_grant_s_convert, n_grant_none);
+      if (n_grant_m_shared == 0 || n_grant_s_unique == 0 || n_grant_s_convert == 0 ||
+          n_grant_none == 0)
+        fail("grant run missed one of its cases");
+    end
     if (starve_mode) begin
       $display("longest wait of a refused store %0d cycles, bound %0d", longest_store_wait,
                store_wait_bound);
