@@ -285,6 +285,7 @@ module gl_coh
   logic                                     owed_room;
   logic             [  OwedW-1:0]           owed_free_index;
   logic                                     owed_req;
+  logic             [ NumSdb-1:0]           sdb_free_snoop;
   logic             [  OwedW-1:0]           owed_index;
   logic                                     owed_in_fb;
   logic             [   RowW-1:0]           owed_row;
@@ -401,7 +402,7 @@ module gl_coh
     .lock_valid_i  (lock_valid_i),
     .lock_line_i   (lock_line_i),
     .lock_way_i    (lock_way_i),
-    .sdb_free_i    (sdb_free),
+    .sdb_free_i    (sdb_free_snoop),
     .sdb_first_i   (sdb_first),
     .t2_valid_i    (t2_valid),
     .t2_set_i      (t2_set),
@@ -696,6 +697,10 @@ module gl_coh
     .amo_wb_done_o  (amo_wb_done_o)
   );
 
+  // A snoop in T1 takes no snoop data buffer line while an owed line waits, so
+  // it cannot take the line that the older owed data is due.
+  assign sdb_free_snoop = owed_req ? '0 : sdb_free;
+
   // A WbGo or WbStale out of turn, or a Comp for a line no longer in S or O.
   assign err_proto_o = buf_err | upg_lost;
 
@@ -744,6 +749,52 @@ module gl_coh
 
   a_pinned_to_i_by_snoop :
   assert property (disable iff (!rst_ni) pinned_to_i |-> pin_stale);
+
+  // OWED DATA BOUND
+  // Counted per snoop id over runs in which DAT out accepts and the line port
+  // is never refused. The terms are those of the state pipe chapter.
+  localparam int unsigned OwedOccupy = 2 * NumFb + NumVb + NumSdb + 13;
+  localparam int unsigned OwedGap = 3 * NumLocks + 5;
+  localparam int unsigned OwedBound = 5 * OwedOccupy + 4 * OwedGap;
+  localparam int unsigned NumSnpIds = 2 ** SnpIdW;
+  localparam int unsigned OwedAgeW = 16;
+
+  logic [NumSnpIds-1:0]               owed_open_q;
+  logic [NumSnpIds-1:0][OwedAgeW-1:0] owed_age_q;
+  logic                               owed_run;
+  logic                               owed_leaves;
+  logic                               owed_late;
+
+  assign owed_run = !dat_stop_i && !(bank_req_o && !bank_gnt_i);
+  assign owed_leaves = dat_valid_o && !dat_stop_i && dat_o.op == DatSnpData && dat_o.beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_open_q <= '0;
+      owed_age_q  <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumSnpIds; i++) begin
+        if (!owed_run) owed_age_q[i] <= '0;
+        else if (owed_open_q[i]) owed_age_q[i] <= owed_age_q[i] + 1'b1;
+      end
+      if (owed_leaves) owed_open_q[dat_o.id] <= 1'b0;
+      if (owed_set && owed_owe) begin
+        owed_open_q[t2_snp_id] <= 1'b1;
+        owed_age_q[t2_snp_id]  <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    owed_late = 1'b0;
+    for (int unsigned i = 0; i < NumSnpIds; i++) begin
+      if (owed_open_q[i] && 32'(owed_age_q[i]) > OwedBound) owed_late = 1'b1;
+    end
+  end
+
+  // owed data leaves within its bound
+  a_owed_bound :
+  assert property (disable iff (!rst_ni) !owed_late);
 `endif
 
 endmodule

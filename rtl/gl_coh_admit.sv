@@ -155,7 +155,7 @@ module gl_coh_admit
   logic                inst_gnt;
   logic                inst_turn;
   logic                st_want;
-  logic                owed_want;
+  logic                owed_first;  // read-out goes ahead of SNP in and the installs
   logic                low_turn;
   logic                high_gnt;
   op_t                 t0_op;
@@ -228,8 +228,9 @@ module gl_coh_admit
 
   // SOURCE ARBITRATION
   // A channel's stop depends on its own valid only through registered state.
-  // The owed read-out skips a cycle with a snoop in T1, which may claim the
-  // same snoop data buffer line.
+  // The owed read-out ranks right below the woken snoops whenever a snoop data
+  // buffer line is free. T1 gives no line to a snoop while an owed line waits,
+  // so the read-out and a snoop in T1 never claim the same line.
   // New snoops stand back for one install once InstPassLimit of them went
   // ahead of it. Same-set snoops every two cycles would otherwise take every
   // open T0 cycle for good, since each same-set pair costs a return through
@@ -239,17 +240,16 @@ module gl_coh_admit
   assign inst_gnt = src_gnt[SrcPass2] | src_gnt[SrcInst] | src_gnt[SrcRetry];
   assign inst_turn = 32'(inst_passed_q) == InstPassLimit;
   assign st_want = st_op_valid_i & ~snp_wait_o;
-  assign owed_want = owed_req_i & (|sdb_free_i);
   assign wbgo_want = |wbgo_req_i;
   assign amo_resv = amo_op_i.kind != AmoOpUnique;
   assign amo_want = amo_op_valid_i & (~snp_wait_o | amo_op_i.sc) & (~amo_resv | fill_room);
-  assign low_turn = 32'(low_passed_q) == LowPassLimit
-                    & (st_want | owed_want | wbgo_want | amo_want);
+  assign owed_ok = owed_req_i & (|sdb_free_i);
+  assign owed_first = owed_ok & t0_open & ~replay_valid_q & ~(|wake_req);
+  assign low_turn = 32'(low_passed_q) == LowPassLimit & (st_want | wbgo_want | amo_want);
   assign snoop_ok = t0_open & ~replay_valid_q & ~(|wake_req) & rsp_room & owed_room_i
-                    & ~(inst_turn & inst_want) & ~low_turn;
+                    & ~(inst_turn & inst_want) & ~low_turn & ~owed_first;
   assign inst_ok = t0_open & ~replay_valid_q & ~(|wake_req) & ~(snp_valid_i & snoop_ok)
-                   & ~(|pass2_req_i & pass2_waited_q) & fill_room & ~low_turn;
-  assign owed_ok = owed_req_i & (|sdb_free_i) & ~(t1_valid_i & t1_op_i.kind == OpSnoop);
+                   & ~(|pass2_req_i & pass2_waited_q) & fill_room & ~low_turn & ~owed_first;
   assign snp_stop_o = ~snoop_ok;
   assign inst_stop_o = ~inst_ok;
 
@@ -264,7 +264,7 @@ module gl_coh_admit
     early_req[SrcOwed]   = owed_ok;
     early_req[SrcWbGo]   = wbgo_want;
     if (!t0_open) early_req = '0;
-    if (low_turn) early_req[SrcRetry:SrcSnoop] = '0;
+    if (low_turn || owed_first) early_req[SrcRetry:SrcSnoop] = '0;
     if (t2_row_write_i && !bounce_i) early_req[SrcPass2] = |pass2_req_i;
   end
 
@@ -324,10 +324,9 @@ module gl_coh_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_passed_q <= '0;
-    end else if (!(st_op_valid_i || owed_req_i || wbgo_want || amo_op_valid_i)
-                 || |src_gnt[SrcAmo:SrcOwed]) begin
+    end else if (!(st_op_valid_i || wbgo_want || amo_op_valid_i) || |src_gnt[SrcAmo:SrcWbGo]) begin
       low_passed_q <= '0;
-    end else if ((st_want || owed_want || wbgo_want || amo_want) && high_gnt) begin
+    end else if ((st_want || wbgo_want || amo_want) && high_gnt) begin
       low_passed_q <= low_passed_q + LowCntW'(1);
     end
   end
@@ -509,6 +508,7 @@ module gl_coh_admit
   a_inst_turn_taken :
   assert property (disable iff (!rst_ni)
                    inst_turn & inst_want & t0_open & ~replay_valid_q & ~(|wake_req) & ~low_turn
+                   & ~owed_first
                    |-> inst_gnt);
 
   // no snoop or install goes during the turn of the lowest sources
@@ -521,6 +521,10 @@ module gl_coh_admit
                    low_turn & st_want & ~owed_ok & ~wbgo_want & t0_open & ~replay_valid_q
                    & ~(|wake_req)
                    |-> src_gnt[SrcStore]);
+
+  // an owed read-out that can go is admitted
+  a_owed_first :
+  assert property (disable iff (!rst_ni) owed_first |-> src_gnt[SrcOwed]);
 
   a_low_passed_bound :
   assert property (disable iff (!rst_ni) 32'(low_passed_q) <= LowPassLimit);

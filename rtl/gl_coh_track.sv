@@ -138,12 +138,17 @@ module gl_coh_track
     .gnt_o(owed_free_first)
   );
 
-  gl_prio_arb #(
-    .N(NumOwed)
-  ) u_ready_arb (
-    .req_i(owed_ready),
-    .gnt_o(owed_ready_first)
-  );
+  // OLDEST READY LINE
+  logic [NumOwed-1:0][NumOwed-1:0] owed_older_q;  // [o][k]: o became owed before k
+
+  always_comb begin
+    for (int unsigned o = 0; o < NumOwed; o++) begin
+      owed_ready_first[o] = owed_ready[o];
+      for (int unsigned k = 0; k < NumOwed; k++) begin
+        if (k != o && owed_ready[k] && owed_older_q[k][o]) owed_ready_first[o] = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     owed_free_index_o = '0;
@@ -182,6 +187,19 @@ module gl_coh_track
     end
   end
 
+  // OWED AGE
+  // A slot that becomes owed is younger than every other slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_older_q <= '0;
+    end else if (owed_set_i && owed_set_owe_i) begin
+      for (int unsigned k = 0; k < NumOwed; k++) begin
+        owed_older_q[owed_set_index_i][k] <= 1'b0;
+        owed_older_q[k][owed_set_index_i] <= OwedW'(k) != owed_set_index_i;
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
@@ -202,6 +220,10 @@ module gl_coh_track
 
   a_owed_set_reserved :
   assert property (disable iff (!rst_ni) owed_set_i |-> owed_phase_q[owed_set_index_i] == OwedResv);
+
+  // exactly one oldest ready line
+  a_owed_oldest_one :
+  assert property (disable iff (!rst_ni) owed_req_o |-> $onehot(owed_ready_first));
 
   a_owed_done_owing :
   assert property (disable iff (!rst_ni)

@@ -333,6 +333,77 @@ task automatic test_snoop_flood();
   settle();
 endtask
 
+// A snoop that owes data is offered in every cycle while DAT out accepts in
+// every cycle. Every line must leave DAT out within the owed data bound of
+// the state pipe chapter, counted here from the snoop's entry in the SNP in
+// queue of the testbench, which is earlier than its T2.
+task automatic test_owed_bound();
+  localparam int unsigned NumLines = 48;
+  localparam int unsigned FloodCycles = 4000;
+  int unsigned bound;
+  int unsigned sent_at[int unsigned];  // cycle of the snoop call by snoop id
+  int unsigned line_id[NumLines];
+  bit line_open[NumLines];
+  int unsigned next = 0;
+  int unsigned longest = 0;
+  int unsigned owed_writes = 0;
+  int unsigned lines_out = 0;
+  bound = 5 * (2 * NumFb + NumVb + Cfg.NumSnpDataBuf + 13) + 4 * (3 * NumLocks + 5);
+
+  // dirty lines on 24 sets, two to a set
+  for (int k = 0; k < NumLines; k++) begin
+    fill(make_line(k % 24, 2000 + k / 24), MoesiM);
+    line_open[k] = 0;
+  end
+  settle();
+
+  for (int c = 0; c < FloodCycles || snp_queue.size() != 0 || exp_snp_data.size() != 0; c++) begin
+    if (c > FloodCycles + 2000) begin
+      fail("owed snoop data did not drain");
+      break;
+    end
+
+    // a SnpShared to a line in O or M whose last snoop has completed
+    for (int k = 0; k < NumLines; k++) begin
+      if (line_open[k] && !exp_rsp.exists(line_id[k]) && !exp_snp_data.exists(line_id[k]))
+        line_open[k] = 0;
+    end
+    if (c < FloodCycles && snp_queue.size() < 2) begin
+      for (int n = 0; n < NumLines; n++) begin
+        int unsigned k = (next + n) % NumLines;
+        if (!line_open[k]) begin
+          line_id[k] = next_snp_id;
+          line_open[k] = 1;
+          sent_at[next_snp_id] = cyc;
+          snoop(make_line(k % 24, 2000 + k / 24), SnpShared);
+          next = k + 1;
+          break;
+        end
+      end
+    end
+
+    step();
+    #1;
+    if (state_wr && state_wr_owing) owed_writes++;
+    if (dat_valid && !dat_stop && dat.op == DatSnpData && dat.beat) begin
+      if (!sent_at.exists(dat.id)) begin
+        fail($sformatf("SnpData %0d before its snoop", dat.id));
+      end else begin
+        if (cyc - sent_at[dat.id] > longest) longest = cyc - sent_at[dat.id];
+        sent_at.delete(dat.id);
+        lines_out++;
+      end
+    end
+  end
+
+  $display(
+      "owed snoop data: %0d lines sent, %0d left owed, longest from the snoop to its last beat %0d cycles, bound %0d",
+      lines_out, owed_writes, longest, bound);
+  if (owed_writes == 0) fail("the flood left no data owed");
+  if (longest > bound) fail("owed snoop data waited past its bound");
+  settle();
+endtask
+
 // More lines leave than the notice queue holds while notices are stopped.
 task automatic test_notice_overflow();
   for (int i = 0; i < 12; i++) fill(make_line(55 + i % 2, 1500 + i), MoesiS);
@@ -1181,6 +1252,7 @@ task automatic run_test(string name);
     "second_pass_snoop": test_second_pass_snoop();
     "notice_overflow": test_notice_overflow();
     "snoop_flood": test_snoop_flood();
+    "owed_bound": test_owed_bound();
     "random": test_random();
     "store_random": test_random(30);
     "store_states": test_store_states();
