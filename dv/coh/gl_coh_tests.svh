@@ -368,7 +368,9 @@ task automatic test_owed_bound();
       if (line_open[k] && !exp_rsp.exists(line_id[k]) && !exp_snp_data.exists(line_id[k]))
         line_open[k] = 0;
     end
-    if (c < FloodCycles && snp_queue.size() < 2) begin
+    // a snoop id is used again only once its snoop is complete
+    if (c < FloodCycles && snp_queue.size() < 2 && !exp_rsp.exists(next_snp_id)
+        && !exp_snp_data.exists(next_snp_id)) begin
       for (int n = 0; n < NumLines; n++) begin
         int unsigned k = (next + n) % NumLines;
         if (!line_open[k]) begin

@@ -114,6 +114,7 @@ builds). The targets are the requirements' figures.
 | 3, snoop answer with REQ and DAT held | longest, cycles | 14 | 11 | 32 | `top_*_snoop_bound` |
 | 3, the same with dirty snoops | longest, cycles | 17 | 20 | 32 | `top_*_dirty_snoop_bound` |
 | 3, any snoop in any top-level test | longest, cycles | 26 | 26 | 32 | `top_*_same_set_stores` and the snoop floods |
+| owed snoop data, a dirty snoop every cycle with DAT out open | longest from the snoop to its last beat, cycles | 38 | 38 | 223 / 173 (state pipe chapter, section "Owed data") | `coh_owed_bound`, `coh_small_owed_bound` |
 | 2, predicted hit without a bank conflict | latency, cycles | 3 | 3 | 3 | `top_*_first_hit_predicted` |
 | 2, mispredicted hit (`CONTROL.WP_EN` 0) without a bank conflict | latency, cycles | 4 | 4 | 4 | `top_*_hit_latency_wp_off` |
 
@@ -146,8 +147,8 @@ design has no synthesis figures yet (see the known issues).
 
 ## Verification
 
-- `make test` runs 266 tests: the common cells (6), the fabric port (23), the
-  MSHRs (18), the state pipe (54), the store buffer (19), simulations of the
+- `make test` runs 270 tests: the common cells (6), the fabric port (23), the
+  MSHRs (20), the state pipe (56), the store buffer (19), simulations of the
   formal harnesses (7) and the top level (139, both builds). The top-level
   testbench has a core model with a load queue, RETRY re-issue, kills, a TLB,
   a committed-store driver and an atomic driver, a home model with its
@@ -231,12 +232,10 @@ here.
 | `top_large_stores_fill_error_s201` and `top_small_stores_fill_error_s201` fail | The reference model drops every live store of a line whose CompData carries the error flag, but the specification drops only the store buffer entry that waits on that fill. A store in a newer entry of the line survives, and a later load that sees it is flagged. The testbench is wrong here, not the cache. |
 | A store or atomic lock can last longer than 3 cycles | From the T1 grant to the landed write a store takes 3 cycles with full words and 4 with a read, and one more after each refused read. An AMO reads, computes and writes, at least 4 cycles, and its read ranks last at the bank, so a run of loads to that bank lengthens it. The snoop budget held in every test (26 cycles at most). |
 | A woken store or atomic is not guaranteed its grant | After its Upgrade or fill is installed, it asks for the line again, and a snoop can take the line in between. Stores and atomics made progress in every test, but nothing bounds the number of rounds under contention. The LR/SC contention test allows 5,000 cycles per lock loop, a figure the specification does not give. |
-| Owed snoop data has no time bound | Only the SnpResp must meet the 32-cycle budget. Under a flood of snoops that owe data, owed data can wait several hundred cycles for a free snoop data buffer line. |
-| The MSHRs do not check the granted state of a CompData | The protocol chapter calls M granted to a ReadShared, or S to a ReadUnique or a converted Upgrade, a protocol error. The MSHRs install what is granted. |
-| An Upgrade carries the first target's critical beat | The protocol chapter says `crit_beat` is zero on requests other than reads. The home ignores it there. |
-| The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean and the flush walker | These were added to the RTL after the model run. The state pipe chapter lists what the model leaves out. |
+| The state pipe model lacks the turn of the lowest sources, the order of owed data, the hold of a retried first pass, CBOs, WriteClean and the flush walker | These were added to the RTL after the model run. The state pipe chapter lists what the model leaves out. |
 | Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. Run by hand, the safety search at three caches and two lines finishes with no error at about 19.9 million states in 1,320 s, but its liveness pass does not finish. |
 | A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
+| Owed snoop data is bounded only while the line port is granted | The bound of the state pipe chapter, section "Owed data", holds over runs in which DAT out accepts and the line port is granted whenever it asks. Load replays, store writes and AMO writes outrank the line port, so the core's traffic can add to the wait without a stated limit. |
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
 | Synthesis figures are from an earlier revision | The figures in the results predate the store buffer and the atomic unit. `make synth` on the complete RTL did not finish its technology mapping of the large build within the time available, so the timing of the store and atomic paths after synthesis is not known. The AMO's 64-bit add and compare have a stage of their own. |
 | No layout (`make pnr`) | The large build has over 300,000 cells after synthesis. A whole-block layout does not fit the flow's time, and the reduced-size or unit-by-unit layout and the netlist simulation from X are not built. |
