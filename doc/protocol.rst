@@ -461,11 +461,13 @@ the tables above. We list them because each is a directed test.
   and the install writes the state the snoop left (nothing if I). Data owed
   from the entry is read out of the entry itself, and the install waits until
   it has gone.
-* A snoop owes data and no snoop data buffer is free. The cache answers at
-  once and marks the way as owing. Under SnpShared the line stays O, which no
-  store can write, so the owed data cannot change. The home holds the line busy
-  until the data arrives, so no later request of any cache on the line is
-  answered before it.
+* A snoop owes data and no snoop data buffer line is free, or an older owed
+  line waits for one. The cache answers at once and marks the way as owing,
+  and the data follows within the bound of the state pipe chapter, section
+  "Owed data". Under SnpShared the line stays O, which no store can write, so
+  the owed data cannot change. The home holds the line busy until the data
+  arrives, so no later request of any cache on the line is answered before
+  it.
 
 Model findings
 --------------

@@ -275,11 +275,15 @@ below load replays, store writes and AMO writes (chapter "Microarchitecture",
 section "Data array priority"), so the time that the core's traffic takes
 from it adds to the wait.
 
-The concurrent assertion ``a_owed_bound`` in ``gl_coh`` counts, per owed
-slot, the cycles of the current run since the line became owed and fires
-when a line has not left after ``OwedBound`` cycles. The unit test
-``coh_owed_bound`` measures the longest wait with DAT out open and a snoop
-that owes data offered in every cycle.
+The concurrent assertion ``a_owed_bound`` in ``gl_coh`` counts, per snoop
+id, the cycles of the current run since the line became owed and fires when
+a line has not left after ``OwedBound`` cycles. The unit tests
+``coh_owed_bound`` and ``coh_small_owed_bound`` offer a SnpShared to a line
+in O or M in every cycle with DAT out and the line port always open, and
+measure each line from the snoop's entry into the testbench's SNP queue to
+its last SnpData beat. In ``make test`` nearly every one of the 1,152 snoops
+left its data owed, and the longest wait was 38 cycles in both builds.
+Before these rules, the same test measured 244 cycles in the large build.
 
 T1: compare and decide
 ----------------------
