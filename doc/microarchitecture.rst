@@ -188,7 +188,14 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
 Wakes are one-cycle pulses, registered in the MSHRs.
 
 * ``st_wake_o[entry]`` and ``amo_wake_o`` pulse in the cycle after
-  ``inst_done_i`` of the fill or upgrade that holds the target.
+  ``inst_done_i`` of the fill or upgrade that holds the target, unless
+  ``inst_done_grant_i`` shows that the install has granted the target
+  itself.
+* ``fb_perm_o`` per fill buffer line and ``inst_o.perm`` for an upgrade name
+  the store buffer entry or the atomic unit waiting on the line
+  (``gl_perm_tgt_t``). A fill buffer line whose targets include a store or
+  the atomic unit at its last beat sends its CompAck only after
+  ``inst_done_i``.
 * ``st_wake_err_o[entry]`` and ``amo_wake_err_o`` pulse instead when the
   CompData carried the error flag, two cycles after its last beat. Nothing is
   installed for that line.
@@ -291,16 +298,21 @@ of its line is present. Among the entries that may ask, the oldest by the age
 matrix is loaded into the op register, which holds it until it transfers.
 Lines therefore drain in any order, and the entries of one line oldest first.
 
-Each op reserves one of the two lock slots from the cycle it is loaded until
-its result, and keeps it through the write when the result is StGrant. A
-grant always finds a free slot this way, and at most two ops are outstanding.
+The buffer has four lock slots. Each op reserves one from the cycle it is
+loaded until its result, and keeps it through the write when the result is
+StGrant. An op is loaded only while fewer than two slots are reserved or
+locked, so at most two ops are outstanding. ``inst_room_o`` is high while
+fewer than three are, and the state pipe then may grant a waiting entry
+from the install of its miss, which takes a slot from the cycle after the
+result. A grant always finds a free slot this way.
 
 ============ ==============================================================
 Result       What the entry does
 ============ ==============================================================
 ``StGrant``  Closes, takes a lock slot from the next cycle and queues for
              the read-modify-write.
-``StWait``   Waits for its ``wake_i`` pulse and then asks again.
+``StWait``   Waits for an StGrant with ``install`` set, which it takes as
+             above, or for its ``wake_i`` pulse and then asks again.
              ``wake_err_i`` drops it and pulses ``err_lost_o`` with its line.
 ``StRetry``  Asks again after a back-off of 4 cycles.
 ============ ==============================================================
@@ -395,8 +407,9 @@ Result          What the unit does
 ``AmoResGrant`` Takes the way and starts the locked access. An SC whose
                 reservation has gone by now answers 1, takes no lock and
                 writes nothing.
-``AmoResWait``  Waits for ``amo_wake`` and then offers the op again.
-                ``amo_wake_err`` answers ERROR.
+``AmoResWait``  Waits for an AmoResGrant with ``install`` set, which it
+                takes as above, or for ``amo_wake`` and then offers the op
+                again. ``amo_wake_err`` answers ERROR.
 ``AmoResRetry`` Offers the op again after 3 cycles.
 ``AmoResDone``  CBO: answers 0.
 ``AmoResWb``    CBO: answers 0 after the ``amo_wb_done`` pulse.

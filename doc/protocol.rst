@@ -280,6 +280,16 @@ arrived, before the install, and the fill buffer entry answers snoops until the
 install has written the state. CompAck for Comp leaves only after the state
 pipe has written M, because nothing else holds the grant for a snoop to see.
 
+A fill that holds a store buffer entry or the atomic unit as a target when its
+last beat arrives is the exception. Its CompAck leaves only after the install,
+as for Comp. That install grants the waiting store or atomic and locks the
+line in the same state pipe pass (see the chapter "State pipe", section
+"Install grant"), so the snoop of the next transaction on the line, which the
+home sends only after the CompAck, finds the line locked and waits for the
+write. With the CompAck sent first, that snoop could take the line from the
+fill buffer before the install, and a store under contention could lose its
+line on every try.
+
 An MSHR frees at the last beat of its CompData, so its ``txn`` can carry a new
 read before the old CompAck has left. CompAcks of one ``txn`` leave in order,
 so the home matches a CompAck to the oldest transaction on that ``txn`` that has

@@ -57,11 +57,12 @@ Operations
        I and the new tag, and queues the fill write.
    * - second install pass
      - a fill buffer line whose data has landed in the banks. It writes the
-       granted state and signals ``inst_done_o``.
+       granted state, grants the line's waiting store entry or atomic (see
+       Install grant) and signals ``inst_done_o``.
    * - upgrade
      - a granted Upgrade on the install channel (kind ``InstUpgrade``). It
-       writes M and signals ``inst_done_o``, after which the MSHR sends
-       CompAck.
+       writes M, grants the waiting store entry or atomic and signals
+       ``inst_done_o``, after which the MSHR sends CompAck.
    * - owed read-out
      - a way or fill buffer line that owes snoop data, once a snoop data
        buffer line is free
@@ -81,8 +82,8 @@ Operations
 The line locks and LR hold windows of the store buffer and the atomic unit
 reach ``gl_coh`` as inputs (``lock_valid_i``, ``lock_line_i``,
 ``lock_way_i``), one entry per locked or held line. Slots
-``[NumStLocks-1:0]`` belong to the store buffer. Slot ``NumStLocks`` is the
-atomic unit's read-modify-write lock and slot ``NumStLocks+1`` its LR hold
+``[NumStLocks-1:0]`` (4) belong to the store buffer. Slot ``NumStLocks`` is
+the atomic unit's read-modify-write lock and slot ``NumStLocks+1`` its LR hold
 window.
 
 T0: admission
@@ -106,9 +107,10 @@ source in this list that can go is admitted.
    * - SNP in
      - an RSP slot and an owed data slot
    * - second install pass
-     - nothing
+     - nothing, or a store lock slot when it grants a store entry
    * - install channel
-     - a victim buffer line and a REQ slot (also taken by an upgrade)
+     - a victim buffer line and a REQ slot (also taken by an upgrade), and
+       a store lock slot for an upgrade that grants a store entry
    * - first pass that found no victim before
      - a victim buffer line and a REQ slot
    * - owed read-out
@@ -307,7 +309,8 @@ in the same cycle on ``perm_res_i``, and T2 turns the answer into the result.
    * - ``perm_res_i``
      - Result
    * - MissAlloc, MissMerge, MissQueue
-     - StWait (the entry is now a target of an MSHR)
+     - StWait (the entry is now a target of an MSHR, and the install of the
+       miss grants it)
    * - MissRetry
      - StRetry
 
@@ -352,6 +355,99 @@ answered from the way as usual. SnpShared turns a pinned M into O, and WbGo
 then turns O into S. A snoop that leaves the line I makes the entry stale,
 and the entry frees at WbStale without sending data.
 
+Install grant
+-------------
+
+A store buffer entry or an atomic that got StWait or AmoResWait is a target
+of an MSHR. The install of that miss grants it in the same pass, so the
+operation writes under its lock before any later snoop on the line is
+decided, and it never asks the state pipe again. A woken operation that had
+to ask again could lose the line to a snoop between the install and its own
+T1, and under contention that repeated without end.
+
+The MSHRs show the waiting target of every fill buffer line on ``fb_perm_o``
+and that of an upgrade in ``inst_o.perm`` (``gl_perm_tgt_t``: ``valid``,
+``amo``, and the store buffer ``entry``). A line has at most one such target.
+A store buffer entry asks only when no older entry of its line is present, a
+line has at most one open entry, and the atomic unit sends nothing while the
+store buffer holds an entry. The waiting entry is therefore the oldest and
+only entry of its line, and no other entry of the line has to be dealt with.
+Stores to the line that arrive in the grant cycle take a new entry, as after
+any StGrant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pass
+     - Grant
+   * - second install pass, granted state E or M
+     - the target, with the fill's way. T2 writes M for a store or for an
+       atomic with ``write`` set, otherwise the granted state.
+   * - second install pass, granted state S
+     - none. The target is woken and asks again, which sends an Upgrade.
+   * - first install pass that installs nothing, because a snoop left the
+       line I
+     - none. The target is woken.
+   * - upgrade
+     - the target, with the way that holds the line. T2 writes M.
+
+A store entry gets StGrant with ``install`` set on ``st_res_o``, and the
+atomic unit gets AmoResGrant with ``install`` set on ``amo_res_o``, in the T2
+cycle of the pass and never in the same cycle as another result.
+``inst_done_grant_o`` is raised with ``inst_done_o``, and the MSHRs then send
+no wake to the granted target. The line is locked as after any grant: the
+lock is shown from the cycle after T2, and in the T2 cycle itself any
+operation on the set in T1 goes back to T0. The state pipe keeps the
+``write`` bit of the atomic op that got AmoResWait, since the MSHR target
+does not carry it.
+
+Lock slots. The atomic unit's read-modify-write slot is always free while it
+waits on an MSHR, so an atomic needs no reservation. A store entry needs one
+of the store buffer's four slots. The store buffer loads an op only while
+fewer than two slots are reserved by ops or locked, as before, and raises
+``st_inst_room_i`` while fewer than three are. T0 admits a pass that grants a
+store entry (a second pass whose ``fb_perm`` names a store entry, or an
+upgrade whose ``inst_o.perm`` does) only while ``st_inst_room_i`` is high and
+no other such pass is in the replay register, T1 or T2. The reservation is
+kept through a return to T0 and ends at T2, or when T1 sends a second pass
+back to waiting. At most three store writes are therefore queued at once.
+
+Waiting snoops. The grant does not look at the wait slots, although no other
+new lock opens while a snoop waits. A waiting snoop's line is locked or held,
+so it is in a way in E or M, while an installing line is in the fill buffer
+or in S or O. The grant therefore never locks the line of a waiting snoop,
+and since the store slots are served in grant order it never delays the
+write that such a snoop waits for. A snoop that reaches the granted line
+later waits for one lock like any other.
+
+No snoop can take the line between the home's grant and the install grant. The
+home sends the next snoop on a line only after the CompAck (H1 and H2 in the
+chapter "Fabric protocol"). The CompAck of a Comp leaves after
+``inst_done_o``, and a fill buffer line that holds a store or atomic target
+when its last beat arrives keeps its CompAck until its install is done. Snoops
+of earlier transactions were answered before the home sent the CompData.
+
+Progress bound. A store or atomic is woken without a grant only in these
+cases:
+
+* It joined a load's ReadShared, and the fill installed S. It asks again, and
+  the Upgrade or ReadUnique that follows grants it.
+* It joined a fill buffer line after that line's CompAck had left (a store
+  or atomic op that reached T1 in the cycle of the last beat), and a snoop
+  then left the line I. It asks again, and the ReadUnique that follows
+  grants it.
+* The CompData carried the error flag. The entry is dropped, or the atomic
+  is answered ERROR.
+
+A store or an LR, SC or AMO is therefore granted by the first ReadUnique or
+Upgrade that the cache sends for it. Verification checks this form: between
+the transfer of a store, LR, SC or AMO and its write (for an LR, its read),
+the cache sends at most one ReadUnique or Upgrade for the operation's line.
+Retries that send nothing (StRetry, AmoResRetry, MissRetry) stay bounded by
+the turns at T0 and by the hold of load misses in the MSHRs. An SC admitted
+while its hold window is open still succeeds.
+
 T2: writes and messages
 -----------------------
 
@@ -372,11 +468,13 @@ T2: writes and messages
        with WriteBack and a clean one (E or S) sends Evict; ``EvnReplace``
        notice; one bank queue entry for the victim read, then the fill write
    * - second pass
-     - state from the fill buffer line (a snoop may have changed it),
-       micro-tag and pseudo-LRU fill, ``inst_done_o``
+     - state from the fill buffer line (a snoop may have changed it), or M
+       when it grants a writing target, micro-tag and pseudo-LRU fill,
+       ``inst_done_o``, and the install grant on ``st_res_o`` or
+       ``amo_res_o`` with ``inst_done_grant_o``
    * - upgrade
-     - state M, ``inst_done_o``, and the victim buffer line and REQ slot
-       reserved at T0 given back
+     - state M, ``inst_done_o``, the install grant as for a second pass, and
+       the victim buffer line and REQ slot reserved at T0 given back
    * - owed read-out
      - snoop read queued and owing flag cleared, or fill buffer data copied
        to the snoop data buffer
@@ -422,8 +520,9 @@ Only these stalls exist, and there are no bypasses.
 * An operation in T1 on the set of the operation in T2 goes back to T0 and
   reads the row again. T0 admits nothing in that cycle, so the replay
   register is free and goes first in the next cycle.
-* A store or atomic locks its line from its T1 grant until its bank write
-  has landed (at most 3 cycles). An LR holds its line for the programmable
+* A store or atomic locks its line from its T1 grant, or the T1 of the
+  install that grants it, until its bank write has landed (at most 3 cycles
+  when its slot is the oldest). An LR holds its line for the programmable
   window (at most 16 cycles).
 * The store buffer registers its lock, so ``lock_valid_i`` shows a granted
   line two cycles after the T1 grant, in the cycle after the StGrant result.
@@ -433,9 +532,12 @@ Only these stalls exist, and there are no bypasses.
   store.
 * T0 admits no store op while ``snp_wait_o`` is high, and no store op needs
   an RSP or REQ slot.
+* T0 admits a second pass or an upgrade that grants a store entry only while
+  ``st_inst_room_i`` is high and no other such pass is between T0 and T2.
 * A snoop that meets a locked or held line waits in a slot. While any snoop
   waits, no new lock or window opens, except for an SC with a valid
-  reservation on its held line.
+  reservation on its held line and for an install grant, which never locks
+  the line of a waiting snoop.
 * An install writes the victim's state to I before the fill data, and the
   new state after it.
 
@@ -679,6 +781,12 @@ Rules for the neighbouring units
 * ``gl_mshr`` drops ``fb_valid_o`` in the cycle after ``inst_done_i`` and
   applies ``fb_snoop_i`` and ``upg_convert_i`` at the same edge, because T1
   of the next operation on the set reads them.
+* ``gl_mshr`` shows the store entry or atomic waiting on each fill buffer
+  line on ``fb_perm_o`` and on an upgrade in ``inst_o.perm``, and keeps both
+  stable while the pass is in the pipe, since no permission miss can join a
+  line that is being installed. With ``inst_done_grant_i`` it sends no wake
+  to that target. A fill buffer line that holds a store or atomic target at
+  its last beat holds its CompAck until ``inst_done_i``.
 * The lock owners (store buffer and atomic unit) present every locked line
   and every line held by an LR window on ``lock_valid_i``, ``lock_line_i``
   and ``lock_way_i``, and open no new lock or window while ``snp_wait_o`` is
@@ -687,13 +795,18 @@ Rules for the neighbouring units
   (``fb_utag_i``), which the MSHR keeps from the first target of the miss.
 * The store buffer sends no second op for an entry before the result of the
   first, and presents a granted line on its lock inputs from the cycle after
-  the StGrant result until the bank write has landed.
+  the StGrant result until the bank write has landed. An StGrant with
+  ``install`` set goes to an entry that waits on an MSHR and ends no op. The
+  store buffer raises ``st_inst_room_i`` while fewer than three of its lock
+  slots are reserved by ops or locked, and loads an op only while fewer than
+  two are.
 * A store op is answered two cycles after it transfers, or four cycles after
   when it goes back to T0 once. It never waits in a slot.
 * The atomic unit has one op open at a time, and its result comes two
   cycles after the transfer, or four after a return to T0. After
   AmoResRetry it sends the op again, and after AmoResWait it waits for
-  ``amo_wake`` or ``amo_wake_err`` of the MSHRs.
+  ``amo_wake`` or ``amo_wake_err`` of the MSHRs, or for an AmoResGrant with
+  ``install`` set, which it takes as the grant of its op.
 * The atomic unit presents its read-modify-write lock in slot
   ``NumStLocks`` from the cycle after AmoResGrant until its bank write has
   landed (for an LR, until its bank read has returned), and the LR hold
