@@ -298,13 +298,15 @@ of its line is present. Among the entries that may ask, the oldest by the age
 matrix is loaded into the op register, which holds it until it transfers.
 Lines therefore drain in any order, and the entries of one line oldest first.
 
-The buffer has four lock slots. Each op reserves one from the cycle it is
-loaded until its result, and keeps it through the write when the result is
-StGrant. An op is loaded only while fewer than two slots are reserved or
-locked, so at most two ops are outstanding. ``inst_room_o`` is high while
-fewer than three are, and the state pipe then may grant a waiting entry
-from the install of its miss, which takes a slot from the cycle after the
-result. A grant always finds a free slot this way.
+Each op reserves one of the two lock slots from the cycle it is loaded until
+its result, and keeps it through the write when the result is StGrant. An op
+is loaded only while fewer than two slots are reserved or locked, and while
+any entry waits on an MSHR only while none is, so one slot stays for the
+install grant of that entry. ``inst_room_o`` is high while fewer than two
+slots are reserved or locked, and the state pipe then may grant a waiting
+entry from the install of its miss, which takes a slot from the cycle after
+the result. A grant always finds a free slot this way, and at most two ops
+are outstanding.
 
 ============ ==============================================================
 Result       What the entry does

@@ -82,8 +82,8 @@ Operations
 The line locks and LR hold windows of the store buffer and the atomic unit
 reach ``gl_coh`` as inputs (``lock_valid_i``, ``lock_line_i``,
 ``lock_way_i``), one entry per locked or held line. Slots
-``[NumStLocks-1:0]`` (4) belong to the store buffer. Slot ``NumStLocks`` is
-the atomic unit's read-modify-write lock and slot ``NumStLocks+1`` its LR hold
+``[NumStLocks-1:0]`` belong to the store buffer. Slot ``NumStLocks`` is the
+atomic unit's read-modify-write lock and slot ``NumStLocks+1`` its LR hold
 window.
 
 T0: admission
@@ -404,14 +404,19 @@ does not carry it.
 
 Lock slots. The atomic unit's read-modify-write slot is always free while it
 waits on an MSHR, so an atomic needs no reservation. A store entry needs one
-of the store buffer's four slots. The store buffer loads an op only while
-fewer than two slots are reserved by ops or locked, as before, and raises
-``st_inst_room_i`` while fewer than three are. T0 admits a pass that grants a
-store entry (a second pass whose ``fb_perm`` names a store entry, or an
-upgrade whose ``inst_o.perm`` does) only while ``st_inst_room_i`` is high and
-no other such pass is in the replay register, T1 or T2. The reservation is
-kept through a return to T0 and ends at T2, or when T1 sends a second pass
-back to waiting. At most three store writes are therefore queued at once.
+of the store buffer's two slots. While any of its entries waits on an MSHR,
+the store buffer keeps one slot for the install grant: it loads an op only
+while no slot is reserved by an op or locked, instead of fewer than two. It
+raises ``st_inst_room_i`` while fewer than two slots are reserved or locked.
+T0 admits a pass that grants a store entry (a second pass whose ``fb_perm``
+names a store entry, or an upgrade whose ``inst_o.perm`` does) only while
+``st_inst_room_i`` is high and no other such pass is in the replay register,
+T1 or T2. The reservation is kept through a return to T0 and ends at T2, or
+when T1 sends a second pass back to waiting. The two slots are never
+exceeded: an op loaded in the cycle in which such a pass is admitted found
+both slots free, because an entry waits. Stores to other lines then drain
+one op at a time while a miss is open, which is the cost of the
+reservation.
 
 Waiting snoops. The grant does not look at the wait slots, although no other
 new lock opens while a snoop waits. A waiting snoop's line is locked or held,
@@ -521,8 +526,7 @@ Only these stalls exist, and there are no bypasses.
   reads the row again. T0 admits nothing in that cycle, so the replay
   register is free and goes first in the next cycle.
 * A store or atomic locks its line from its T1 grant, or the T1 of the
-  install that grants it, until its bank write has landed (at most 3 cycles
-  when its slot is the oldest). An LR holds its line for the programmable
+  install that grants it, until its bank write has landed (at most 3 cycles). An LR holds its line for the programmable
   window (at most 16 cycles).
 * The store buffer registers its lock, so ``lock_valid_i`` shows a granted
   line two cycles after the T1 grant, in the cycle after the StGrant result.
@@ -797,9 +801,9 @@ Rules for the neighbouring units
   first, and presents a granted line on its lock inputs from the cycle after
   the StGrant result until the bank write has landed. An StGrant with
   ``install`` set goes to an entry that waits on an MSHR and ends no op. The
-  store buffer raises ``st_inst_room_i`` while fewer than three of its lock
-  slots are reserved by ops or locked, and loads an op only while fewer than
-  two are.
+  store buffer raises ``st_inst_room_i`` while fewer than two of its lock
+  slots are reserved by ops or locked, and while an entry waits on an MSHR it
+  loads an op only while none is.
 * A store op is answered two cycles after it transfers, or four cycles after
   when it goes back to T0 once. It never waits in a slot.
 * The atomic unit has one op open at a time, and its result comes two
