@@ -280,16 +280,6 @@ arrived, before the install, and the fill buffer entry answers snoops until the
 install has written the state. CompAck for Comp leaves only after the state
 pipe has written M, because nothing else holds the grant for a snoop to see.
 
-A fill that holds a store buffer entry or the atomic unit as a target when its
-last beat arrives is the exception. Its CompAck leaves only after the install,
-as for Comp. That install grants the waiting store or atomic and locks the
-line in the same state pipe pass (see the chapter "State pipe", section
-"Install grant"), so the snoop of the next transaction on the line, which the
-home sends only after the CompAck, finds the line locked and waits for the
-write. With the CompAck sent first, that snoop could take the line from the
-fill buffer before the install, and a store under contention could lose its
-line on every try.
-
 An MSHR frees at the last beat of its CompData, so its ``txn`` can carry a new
 read before the old CompAck has left. CompAcks of one ``txn`` leave in order,
 so the home matches a CompAck to the oldest transaction on that ``txn`` that has
@@ -319,6 +309,15 @@ Cache ordering rules
 * A line with an open Upgrade is never chosen as a victim, nor taken by a CBO
   or the flush walker, until Comp has been written or a snoop has removed it.
   Otherwise Comp grants M to a way that no longer holds the data.
+* A fill whose targets include a store buffer entry or the atomic unit when
+  its last beat arrives sends its CompAck only after the install, as for
+  Comp. That install grants the waiting store or atomic and locks the line in
+  the same state pipe pass (see the chapter "State pipe", section "Install
+  grant"), so the snoop of the next transaction on the line, which the home
+  sends only after the CompAck, finds the line locked and waits for the
+  write. With the CompAck sent first, that snoop could take the line from the
+  fill buffer before the install, and a store under contention could lose its
+  line on every try.
 * No read, upgrade or CBO is sent for a line that has a victim, clean pin or
   fill buffer entry. A load that finds a victim or fill entry gets RETRY, and a
   store that needs an upgrade waits.

@@ -384,7 +384,7 @@ any StGrant.
    * - second install pass, granted state E or M
      - the target, with the fill's way. T2 writes M for a store or for an
        atomic with ``write`` set, otherwise the granted state.
-   * - second install pass, granted state S
+   * - second install pass, granted state S or O
      - none. The target is woken and asks again, which sends an Upgrade.
    * - first install pass that installs nothing, because a snoop left the
        line I
@@ -444,6 +444,8 @@ cases:
   grants it.
 * The CompData carried the error flag. The entry is dropped, or the atomic
   is answered ERROR.
+* The CompData's grant failed the grant check of the MSHR, which is a
+  protocol error of the home.
 
 A store or an LR, SC or AMO is therefore granted by the first ReadUnique or
 Upgrade that the cache sends for it. Verification checks this form: between
