@@ -189,13 +189,16 @@ Wakes are one-cycle pulses, registered in the MSHRs.
 
 * ``st_wake_o[entry]`` and ``amo_wake_o`` pulse in the cycle after
   ``inst_done_i`` of the fill or upgrade that holds the target, unless
-  ``inst_done_grant_i`` shows that the install has granted the target
-  itself.
+  ``inst_done_taken_i`` shows that the install has granted the target or
+  handed it to an Upgrade.
 * ``fb_perm_o`` per fill buffer line and ``inst_o.perm`` for an upgrade name
   the store buffer entry or the atomic unit waiting on the line
   (``gl_perm_tgt_t``). A fill buffer line whose targets include a store or
   the atomic unit at its last beat sends its CompAck only after
-  ``inst_done_i``.
+  ``inst_done_i``, unless the CompData carried the error flag.
+* A permission miss in the cycle of ``inst_done_i`` for a fill buffer line
+  is not compared with that line, which frees in the next cycle. It is the
+  Upgrade that the state pipe sends for the line's target.
 * ``st_wake_err_o[entry]`` and ``amo_wake_err_o`` pulse instead when the
   CompData carried the error flag, two cycles after its last beat. Nothing is
   installed for that line.

@@ -276,9 +276,11 @@ no entry        error              error          error             error       
 
 A CompData that grants M to a ReadShared, or S to a ReadUnique or converted
 upgrade, is an error too. CompAck for CompData leaves when both beats have
-arrived, before the install, and the fill buffer entry answers snoops until the
-install has written the state. CompAck for Comp leaves only after the state
-pipe has written M, because nothing else holds the grant for a snoop to see.
+arrived, before the install (for a fill with a store or atomic target, after
+it, as the ordering rules below say), and the fill buffer entry answers snoops
+until the install has written the state. CompAck for Comp leaves only after
+the state pipe has written M, because nothing else holds the grant for a snoop
+to see.
 
 An MSHR frees at the last beat of its CompData, so its ``txn`` can carry a new
 read before the old CompAck has left. CompAcks of one ``txn`` leave in order,
@@ -311,7 +313,7 @@ Cache ordering rules
   Otherwise Comp grants M to a way that no longer holds the data.
 * A fill whose targets include a store buffer entry or the atomic unit when
   its last beat arrives sends its CompAck only after the install, as for
-  Comp. That install grants the waiting store or atomic and locks the line in
+  Comp. A CompData with the error flag installs nothing and is not held. That install grants the waiting store or atomic and locks the line in
   the same state pipe pass (see the chapter "State pipe", section "Install
   grant"), so the snoop of the next transaction on the line, which the home
   sends only after the CompAck, finds the line locked and waits for the

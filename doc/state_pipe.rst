@@ -244,7 +244,8 @@ I), the victim buffer (unless already stale).
 * A snoop whose line is locked or held moves to a wait slot and is woken
   when the line is free. While any snoop waits, ``snp_wait_o`` is high and
   the lock owners open no new lock or hold window, except that an SC with a
-  valid reservation may lock its held line.
+  valid reservation may lock its held line and an install grant (section
+  Install grant) locks its line.
 * Data goes to a free snoop data buffer line. With none free, the data stays
   where it is: the way is written with the owing flag, or the fill buffer
   line keeps it. The snoop is answered at once either way.
@@ -375,84 +376,108 @@ only entry of its line, and no other entry of the line has to be dealt with.
 Stores to the line that arrive in the grant cycle take a new entry, as after
 any StGrant.
 
+T1 of the pass decides from the state that it reads, which for a second pass
+is the fill buffer line's state (``fb_state_i``) and not the CompData's grant.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Pass
-     - Grant
-   * - second install pass, granted state E or M
-     - the target, with the fill's way. T2 writes M for a store or for an
-       atomic with ``write`` set, otherwise the granted state.
-   * - second install pass, granted state S or O
-     - none. The target is woken and asks again, which sends an Upgrade.
-   * - first install pass that installs nothing, because a snoop left the
-       line I
-     - none. The target is woken.
+     - Decision for the target
+   * - second pass, state E or M
+     - granted, with the fill's way. T2 writes M for a store or for an
+       atomic with ``write`` set, otherwise the state read.
+   * - second pass, state S or O
+     - handed to an Upgrade. T2 writes the state read and sends a
+       permission miss for the target with ``upgrade`` = 1. With
+       MissAlloc or MissMerge the target waits on that Upgrade, whose
+       install grants it. With MissRetry the target is woken.
+   * - second pass, state I
+     - woken
+   * - first pass that installs nothing (state I)
+     - woken
    * - upgrade
-     - the target, with the way that holds the line. T2 writes M.
+     - granted, with the way that holds the line. T2 writes M.
 
 A store entry gets StGrant with ``install`` set on ``st_res_o``, and the
 atomic unit gets AmoResGrant with ``install`` set on ``amo_res_o``, in the T2
 cycle of the pass and never in the same cycle as another result.
-``inst_done_grant_o`` is raised with ``inst_done_o``, and the MSHRs then send
-no wake to the granted target. The line is locked as after any grant: the
-lock is shown from the cycle after T2, and in the T2 cycle itself any
-operation on the set in T1 goes back to T0. The state pipe keeps the
-``write`` bit of the atomic op that got AmoResWait, since the MSHR target
-does not carry it.
+``inst_done_taken_o`` is raised with ``inst_done_o`` when the target was
+granted or handed to an Upgrade, and the MSHRs then send it no wake. The
+line is locked as after any grant: the lock is shown from the cycle after
+T2, and in the T2 cycle itself any operation on the set in T1 goes back to
+T0. The state pipe keeps the ``write`` bit of the atomic op that got
+AmoResWait, since the MSHR target does not carry it.
+
+The Upgrade of a second pass is compared by the MSHRs like any permission
+miss, except that the fill buffer line of the pass itself is left out of the
+compare in that cycle. That line frees in the next cycle and would otherwise
+refuse the miss (a fill buffer line that has all its beats takes no new
+target). The Upgrade is sent on REQ while the fill's CompAck may still wait,
+and the home takes it once the read has its CompAck (H3 in the chapter
+"Fabric protocol").
 
 Lock slots. The atomic unit's read-modify-write slot is always free while it
 waits on an MSHR, so an atomic needs no reservation. A store entry needs one
 of the store buffer's two slots. While any of its entries waits on an MSHR,
 the store buffer keeps one slot for the install grant: it loads an op only
-while no slot is reserved by an op or locked, instead of fewer than two. It
-raises ``st_inst_room_i`` while fewer than two slots are reserved or locked.
-T0 admits a pass that grants a store entry (a second pass whose ``fb_perm``
-names a store entry, or an upgrade whose ``inst_o.perm`` does) only while
-``st_inst_room_i`` is high and no other such pass is in the replay register,
-T1 or T2. The reservation is kept through a return to T0 and ends at T2, or
-when T1 sends a second pass back to waiting. The two slots are never
-exceeded: an op loaded in the cycle in which such a pass is admitted found
-both slots free, because an entry waits. Stores to other lines then drain
-one op at a time while a miss is open, which is the cost of the
-reservation.
+while no slot is reserved by an op or locked, instead of fewer than two.
+``st_inst_room_i`` is high while fewer than two slots are reserved or locked.
+It is decoded from the store buffer's registers in the same cycle, and a
+slot taken by an install grant counts from the cycle after the T2 of the
+grant. T0 admits a pass that grants a store entry (a second pass whose
+``fb_perm`` names a store entry, or an upgrade whose ``inst_o.perm`` does)
+only while ``st_inst_room_i`` is high and no other such pass is in the replay
+register, T1 or T2. The reservation is kept through a return to T0 and ends
+at T2, or when T1 sends a second pass back to waiting, so the slot is
+counted without a gap. The two slots are never exceeded, because an op
+loaded while such a pass is between T0 and T2 found both slots free, since
+an entry waits. Stores to other lines drain one op at a time while a miss
+is open, which is the cost of the reservation.
 
-Waiting snoops. The grant does not look at the wait slots, although no other
-new lock opens while a snoop waits. A waiting snoop's line is locked or held,
-so it is in a way in E or M, while an installing line is in the fill buffer
-or in S or O. The grant therefore never locks the line of a waiting snoop,
-and since the store slots are served in grant order it never delays the
-write that such a snoop waits for. A snoop that reaches the granted line
-later waits for one lock like any other.
+Waiting snoops. The grant does not look at the wait slots. It is the one new
+lock, besides that of an SC with its reservation, that may open while a
+snoop waits, and the snoop budget must count it. A waiting snoop's line is
+locked or held, so it is in a way in E or M, while an installing line is in
+the fill buffer or in S or O. The grant therefore never locks the line of a
+waiting snoop, and since the store slots are served in grant order it never
+delays the write that such a snoop waits for. A snoop that reaches the
+granted line later waits for one lock like any other. Such a snoop can be
+woken in the same cycle as an older waiting snoop and take one T0 cycle
+ahead of it.
 
-No snoop can take the line between the home's grant and the install grant. The
-home sends the next snoop on a line only after the CompAck (H1 and H2 in the
-chapter "Fabric protocol"). The CompAck of a Comp leaves after
-``inst_done_o``, and a fill buffer line that holds a store or atomic target
-when its last beat arrives keeps its CompAck until its install is done. Snoops
+No snoop can take the line between the home's grant and the install grant.
+The home sends the next snoop on a line only after the CompAck (H1 and H2 in
+the chapter "Fabric protocol"). The CompAck of a Comp leaves after
+``inst_done_o``. A fill buffer line whose targets include a store or atomic
+target at its last beat keeps its CompAck until ``inst_done_o``, unless the
+CompData carried the error flag. Such a line installs nothing, so its CompAck
+leaves at the last beat as before. Targets join a fill buffer line only
+until its last beat, so no target arrives after the CompAck has left. Snoops
 of earlier transactions were answered before the home sent the CompData.
 
-Progress bound. A store or atomic is woken without a grant only in these
-cases:
+Progress bound. Outside the error cases, a store or atomic is woken without
+a grant only when no MSHR was free for the Upgrade of the second pass that
+handed it over, so every such wake needs all MSHRs busy at that install.
+After the MissRetry the MSHRs hold load misses off new MSHRs until a
+permission miss takes one (chapter "Microarchitecture", MSHRs and state
+pipe), so a new ReadShared for the line can open only after another
+permission miss has taken an MSHR. Once the operation's own Upgrade or
+ReadUnique is sent, its install grants it. The error cases are these:
 
-* It joined a load's ReadShared, and the fill installed S. It asks again, and
-  the Upgrade or ReadUnique that follows grants it.
-* It joined a fill buffer line after that line's CompAck had left (a store
-  or atomic op that reached T1 in the cycle of the last beat), and a snoop
-  then left the line I. It asks again, and the ReadUnique that follows
-  grants it.
 * The CompData carried the error flag. The entry is dropped, or the atomic
   is answered ERROR.
 * The CompData's grant failed the grant check of the MSHR, which is a
-  protocol error of the home.
+  protocol error of the home. The target is woken and asks again.
 
-A store or an LR, SC or AMO is therefore granted by the first ReadUnique or
-Upgrade that the cache sends for it. Verification checks this form: between
-the transfer of a store, LR, SC or AMO and its write (for an LR, its read),
-the cache sends at most one ReadUnique or Upgrade for the operation's line.
-Retries that send nothing (StRetry, AmoResRetry, MissRetry) stay bounded by
-the turns at T0 and by the hold of load misses in the MSHRs. An SC admitted
+Verification checks this form: between the transfer of a store, LR, SC or
+AMO and its write (for an LR, its read), the cache sends at most one
+ReadUnique or Upgrade for the operation's line. An operation whose line saw
+a CompData with the error flag or a protocol error (``ERR_STATUS.FILL`` or
+``ERR_STATUS.PROTOCOL``) in that time is left out of the check. Retries
+that send nothing (StRetry, AmoResRetry, MissRetry) stay bounded by the
+turns at T0 and by the hold of load misses in the MSHRs. An SC admitted
 while its hold window is open still succeeds.
 
 T2: writes and messages
@@ -478,7 +503,8 @@ T2: writes and messages
      - state from the fill buffer line (a snoop may have changed it), or M
        when it grants a writing target, micro-tag and pseudo-LRU fill,
        ``inst_done_o``, and the install grant on ``st_res_o`` or
-       ``amo_res_o`` with ``inst_done_grant_o``
+       ``amo_res_o``, or the Upgrade on ``perm_req_o``, with
+       ``inst_done_taken_o``
    * - upgrade
      - state M, ``inst_done_o``, the install grant as for a second pass, and
        the victim buffer line and REQ slot reserved at T0 given back
@@ -528,7 +554,7 @@ Only these stalls exist, and there are no bypasses.
   reads the row again. T0 admits nothing in that cycle, so the replay
   register is free and goes first in the next cycle.
 * A store or atomic locks its line from its T1 grant, or the T1 of the
-  install that grants it, until its bank write has landed (at most 3 cycles). An LR holds its line for the programmable
+  install that grants it, until its bank write has landed. An LR holds its line for the programmable
   window (at most 16 cycles).
 * The store buffer registers its lock, so ``lock_valid_i`` shows a granted
   line two cycles after the T1 grant, in the cycle after the StGrant result.
@@ -790,13 +816,17 @@ Rules for the neighbouring units
 * ``gl_mshr`` shows the store entry or atomic waiting on each fill buffer
   line on ``fb_perm_o`` and on an upgrade in ``inst_o.perm``, and keeps both
   stable while the pass is in the pipe, since no permission miss can join a
-  line that is being installed. With ``inst_done_grant_i`` it sends no wake
+  line that is being installed. With ``inst_done_taken_i`` it sends no wake
   to that target. A fill buffer line that holds a store or atomic target at
-  its last beat holds its CompAck until ``inst_done_i``.
+  its last beat, and has no error flag, holds its CompAck until
+  ``inst_done_i``. A permission miss in the cycle of ``inst_done_i`` for a
+  fill buffer line is not compared with that line.
 * The lock owners (store buffer and atomic unit) present every locked line
   and every line held by an LR window on ``lock_valid_i``, ``lock_line_i``
   and ``lock_way_i``, and open no new lock or window while ``snp_wait_o`` is
-  high, except for an SC with a valid reservation on its held line.
+  high, except for an SC with a valid reservation on its held line and for
+  an install grant, whose lock and, for an LR, hold window they show as
+  after any grant.
 * The second pass writes the micro-tag of its fill buffer line
   (``fb_utag_i``), which the MSHR keeps from the first target of the miss.
 * The store buffer sends no second op for an entry before the result of the
