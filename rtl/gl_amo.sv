@@ -162,7 +162,8 @@ module gl_amo
   logic       [WordW-1:0] alu_old;
   logic       [WordW-1:0] alu_wdata;
 
-  assign amo_res = res_valid_i & (state_q == AmoResult);
+  // The install of the line an op waits on may grant it in place of the wake.
+  assign amo_res = res_valid_i & (state_q == AmoResult | state_q == AmoWake & res_i.install);
 
   // DAT OUT TRACKING
   // The writeback of a CBO ends when its WbData has left on the link. At the
@@ -201,6 +202,7 @@ module gl_amo
   // carries it out. An issue fails an SC whose reservation went while it
   // waited, instead of sending it.
   logic             do_issue;
+  logic             do_grant;
   logic             do_respond;
   logic [WordW-1:0] rsp_data;
   logic             rsp_error;
@@ -214,6 +216,7 @@ module gl_amo
     res_clear  = res_touched | flush_start_i;
     res_set    = 1'b0;
     do_issue   = 1'b0;
+    do_grant   = 1'b0;
     do_respond = 1'b0;
     rsp_data   = '0;
     rsp_error  = 1'b0;
@@ -249,15 +252,7 @@ module gl_amo
         if (res_valid_i) begin
           case (res_i.kind)
             AmoResGrant: begin
-              if (req_sc && !req_reserved) begin
-                do_respond = 1'b1;
-                rsp_data   = ScFailed;
-              end else begin
-                lock_d  = 1'b1;
-                state_d = sc_direct ? AmoWrite : AmoRead;
-                res_set = req_lr;
-              end
-              if (req_sc) res_clear = 1'b1;
+              do_grant = 1'b1;
             end
             AmoResWait: begin
               state_d    = AmoWake;
@@ -295,9 +290,13 @@ module gl_amo
       end
 
       AmoWake: begin
-        do_respond = wake_err_i;
-        rsp_error  = 1'b1;
-        do_issue   = wake_i & ~wake_err_i;
+        if (amo_res) begin
+          do_grant = 1'b1;
+        end else begin
+          do_respond = wake_err_i;
+          rsp_error  = 1'b1;
+          do_issue   = wake_i & ~wake_err_i;
+        end
       end
 
       AmoWriteback: begin
@@ -343,6 +342,19 @@ module gl_amo
 
       default: state_d = AmoIdle;
     endcase
+
+    // GRANT
+    if (do_grant) begin
+      if (req_sc && !req_reserved) begin
+        do_respond = 1'b1;
+        rsp_data   = ScFailed;
+      end else begin
+        lock_d  = 1'b1;
+        state_d = sc_direct ? AmoWrite : AmoRead;
+        res_set = req_lr;
+      end
+      if (req_sc) res_clear = 1'b1;
+    end
 
     // ISSUE
     if (do_issue) begin
@@ -498,7 +510,7 @@ module gl_amo
     .op_valid_o   (walk_valid),
     .op_o         (walk_op),
     .op_stop_i    (op_stop_i),
-    .res_valid_i  (res_valid_i & ~(state_q == AmoResult)),
+    .res_valid_i  (res_valid_i & ~amo_res),
     .res_kind_i   (res_i.kind)
   );
 
@@ -639,6 +651,12 @@ module gl_amo
 
   a_fail_is_sc :
   assert property (disable iff (!rst_ni) amo_res && res_i.kind == AmoResFail |-> req_sc);
+
+  // an install grant comes only to an LR, SC or AMO that waits on its miss
+  a_install_grant_waiting :
+  assert property (disable iff (!rst_ni)
+    res_valid_i && res_i.install |-> state_q == AmoWake && !req_cbo && res_i.kind == AmoResGrant
+                                     && !wake_i && !wake_err_i);
 
   a_dat_level :
   assert property (disable iff (!rst_ni) dat_level_q <= 3'd3);

@@ -44,6 +44,7 @@ module gl_coh
   output logic                      inst_done_o,
   output gl_inst_kind_e             inst_done_kind_o,
   output logic          [MshrW-1:0] inst_done_index_o,
+  output logic                      inst_done_taken_o,  // its store or atomic needs no wake
 
   // STORE PERMISSION
   input  logic         st_op_valid_i,
@@ -51,6 +52,7 @@ module gl_coh
   output logic         st_op_stop_o,
   output logic         st_res_valid_o,
   output gl_st_res_t   st_res_o,
+  input  logic         st_inst_room_i,  // a store lock slot is free for an install grant
   output logic         perm_valid_o,
   output gl_miss_req_t perm_req_o,
   input  gl_miss_res_e perm_res_i,
@@ -66,14 +68,15 @@ module gl_coh
   output logic        [LineW-1:0] touch_line_o,
 
   // FILL BUFFER VIEW
-  input  logic      [NumFb-1:0]               fb_valid_i,
-  input  logic      [NumFb-1:0][   LineW-1:0] fb_line_i,
-  input  gl_moesi_e [NumFb-1:0]               fb_state_i,
-  input  logic      [NumFb-1:0][LineBits-1:0] fb_data_i,
-  input  logic      [NumFb-1:0][   UtagW-1:0] fb_utag_i,
-  output logic                                fb_snoop_o,
-  output logic      [MshrW-1:0]               fb_snoop_index_o,
-  output gl_moesi_e                           fb_snoop_state_o,
+  input  logic         [NumFb-1:0]               fb_valid_i,
+  input  logic         [NumFb-1:0][   LineW-1:0] fb_line_i,
+  input  gl_moesi_e    [NumFb-1:0]               fb_state_i,
+  input  logic         [NumFb-1:0][LineBits-1:0] fb_data_i,
+  input  logic         [NumFb-1:0][   UtagW-1:0] fb_utag_i,
+  input  gl_perm_tgt_t [NumFb-1:0]               fb_perm_i,
+  output logic                                   fb_snoop_o,
+  output logic         [MshrW-1:0]               fb_snoop_index_o,
+  output gl_moesi_e                              fb_snoop_state_o,
 
   // MSHR VIEW
   input  logic [NumMshr-1:0]            mshr_valid_i,
@@ -156,26 +159,28 @@ module gl_coh
     logic [LineW-1:0]  line;
     gl_snp_op_e        snp;
     logic [SnpIdW-1:0] snp_id;
-    logic [MshrW-1:0]  index;   // fill buffer line, or MSHR of an upgrade
-    logic [WayW-1:0]   way;     // owing way of a read-out
-    logic              in_fb;   // owed data is in the fill buffer line
-    logic [VbW-1:0]    vb;      // reserved victim buffer line
-    logic [OwedW-1:0]  owed;    // reserved or read-out owed slot
-    logic [SdbW-1:0]   sdb;     // reserved snoop data buffer line
-    logic [StBufW-1:0] entry;   // store buffer entry
+    logic [MshrW-1:0]  index;      // fill buffer line, or MSHR of an upgrade
+    logic [WayW-1:0]   way;        // owing way of a read-out
+    logic              in_fb;      // owed data is in the fill buffer line
+    logic [VbW-1:0]    vb;         // reserved victim buffer line
+    logic [OwedW-1:0]  owed;       // reserved or read-out owed slot
+    logic [SdbW-1:0]   sdb;        // reserved snoop data buffer line
+    logic [StBufW-1:0] entry;      // store buffer entry
     gl_amo_op_kind_e   amo;
-    logic              write;   // SC or AMO
-    logic              sc;      // SC of a set reservation
+    logic              write;      // SC or AMO, or the target of an install writes
+    logic              sc;         // SC of a set reservation
+    logic              grant;      // install with a store or atomic target
+    logic              grant_amo;
   } op_t;
 
   // T1 decision, registered into T2
   typedef struct packed {
-    logic             drop;       // fill with nothing left to install
+    logic             drop;        // fill with nothing left to install
     logic             hit;
     logic [WayW-1:0]  way;
     gl_moesi_e        old_state;
     gl_moesi_e        new_state;
-    logic             data;       // SnpResp data flag
+    logic             data;        // SnpResp data flag
     logic             to_sdb;
     logic [SdbW-1:0]  sdb;
     logic             owe;
@@ -185,20 +190,27 @@ module gl_coh
     logic [VbW-1:0]   vb;
     logic             convert;
     logic [MshrW-1:0] mshr;
-    gl_st_res_kind_e  st_res;     // store result without a permission miss
-    logic             perm;       // store sends a permission miss
-    logic             upgrade;    // from S or O
-    gl_amo_res_kind_e amo_res;    // atomic result without a permission miss
-    logic             leave;      // CBO or walk sends the line out of its way
-    logic             clean;      // WriteClean, the way is pinned
-    logic             to_m;       // atomic grant on E writes M
-    logic             pin_hit;    // snoop on a pinned line
+    gl_st_res_kind_e  st_res;      // store result without a permission miss
+    logic             perm;        // store sends a permission miss
+    logic             upgrade;     // from S or O
+    gl_amo_res_kind_e amo_res;     // atomic result without a permission miss
+    logic             leave;       // CBO or walk sends the line out of its way
+    logic             clean;       // WriteClean, the way is pinned
+    logic             to_m;        // atomic grant on E writes M
+    logic             pin_hit;     // snoop on a pinned line
     logic [VbW-1:0]   pin;
+    logic             inst_grant;  // install grants its store or atomic target
   } dec_t;
 
   // T0 SIGNALS
   logic                                     t0_take;
   op_t                                      t0_op;
+  op_t                                      t0_op_admit;
+  logic             [  NumFb-1:0]           pass2_ready;
+  logic                                     inst_admit_valid;
+  logic                                     inst_admit_stop;
+  logic                                     inst_no_room;
+  logic                                     amo_wait_write;
   logic                                     t0_snoop;
   logic                                     t0_pass1;
   logic                                     t0_pass2;
@@ -313,9 +325,9 @@ module gl_coh
     .snp_valid_i      (snp_valid_i),
     .snp_i            (snp_i),
     .snp_stop_o       (snp_stop_o),
-    .inst_valid_i     (inst_valid_i),
+    .inst_valid_i     (inst_admit_valid),
     .inst_i           (inst_i),
-    .inst_stop_o      (inst_stop_o),
+    .inst_stop_o      (inst_admit_stop),
     .st_op_valid_i    (st_op_valid_i),
     .st_op_i          (st_op_i),
     .st_op_stop_o     (st_op_stop_o),
@@ -323,7 +335,7 @@ module gl_coh
     .amo_op_i         (amo_op_i),
     .amo_op_stop_o    (amo_op_stop_o),
     .fb_line_i        (fb_line_i),
-    .pass2_req_i      (pass2_req),
+    .pass2_req_i      (pass2_ready),
     .retry_req_i      (retry_req),
     .owed_req_i       (owed_req),
     .owed_index_i     (owed_index),
@@ -354,7 +366,7 @@ module gl_coh
     .t2_owed_i        (t2_owed),
     .t2_owed_index_i  (t2_owed_index),
     .take_o           (t0_take),
-    .op_o             (t0_op),
+    .op_o             (t0_op_admit),
     .sh_rd_o          (sh_rd_o),
     .sh_rd_set_o      (sh_rd_set_o),
     .snoop_o          (t0_snoop),
@@ -366,6 +378,60 @@ module gl_coh
     .sdb_owed_claim_o (sdb_owed_claim),
     .owed_busy_o      (owed_busy)
   );
+
+  // ------------------------------------------------------------------------
+  // INSTALL GRANT RESERVATION
+  // A pass that grants a store entry needs a store lock slot. One is admitted
+  // only while the store buffer has a slot free and no other is between T0
+  // and T2, because the slot is counted only from the cycle after its T2.
+  logic st_grant_busy_q;
+  logic st_grant_t2_q;
+  logic st_room;
+  logic t0_st_grant;
+
+  assign st_room = st_inst_room_i & ~st_grant_busy_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumFb; e++) begin
+      pass2_ready[e] = pass2_req[e] & (~fb_perm_i[e].valid | fb_perm_i[e].amo | st_room);
+    end
+  end
+
+  assign inst_no_room = inst_i.kind == InstUpgrade & inst_i.perm.valid & ~inst_i.perm.amo
+                        & ~st_room;
+  assign inst_admit_valid = inst_valid_i & ~inst_no_room;
+  assign inst_stop_o = inst_admit_stop | inst_no_room;
+
+  // the target rides with the pass from T0
+  always_comb begin
+    gl_perm_tgt_t perm;
+    perm  = '0;
+    t0_op = t0_op_admit;
+    if (t0_pass2) perm = fb_perm_i[t0_op_admit.index[FbW-1:0]];
+    else if (inst_admit_valid & ~inst_admit_stop & inst_i.kind == InstUpgrade) perm = inst_i.perm;
+    if (perm.valid) begin
+      t0_op.grant     = 1'b1;
+      t0_op.grant_amo = perm.amo;
+      t0_op.entry     = perm.entry;
+      t0_op.write     = perm.amo ? amo_wait_write : 1'b1;
+    end
+  end
+
+  assign t0_st_grant = t0_take & t0_op.grant & ~t0_op.grant_amo;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_grant_busy_q <= 1'b0;
+      st_grant_t2_q   <= 1'b0;
+    end else begin
+      st_grant_t2_q <= t1_to_t2 & t1_op.grant & ~t1_op.grant_amo;
+      if (t0_st_grant) begin
+        st_grant_busy_q <= 1'b1;
+      end else if (st_grant_t2_q | (pass2_back & t1_op.grant & ~t1_op.grant_amo)) begin
+        st_grant_busy_q <= 1'b0;
+      end
+    end
+  end
 
   // ------------------------------------------------------------------------
   // T1 COMPARE AND DECISION
@@ -456,6 +522,8 @@ module gl_coh
     .inst_done_o        (inst_done_o),
     .inst_done_kind_o   (inst_done_kind_o),
     .inst_done_index_o  (inst_done_index_o),
+    .inst_done_taken_o  (inst_done_taken_o),
+    .amo_wait_write_o   (amo_wait_write),
     .fill_written_o     (fill_written),
     .resv_done_o        (resv_done),
     .fill_drop_o        (fill_drop),
@@ -682,14 +750,14 @@ module gl_coh
     .st_op_valid_i  (st_op_valid_i),
     .st_op_i        (st_op_i),
     .st_op_stop_i   (st_op_stop_o),
-    .st_res_valid_i (st_res_valid_o),
+    .st_res_valid_i (st_res_valid_o & ~st_res_o.install),
     .st_res_i       (st_res_o),
     .snp_wait_i     (snp_wait_o),
     .amo_op_valid_i (amo_op_valid_i),
     .amo_op_i       (amo_op_i),
     .amo_op_stop_i  (amo_op_stop_o),
     .vb_alloc_i     (vb_alloc),
-    .amo_res_valid_i(amo_res_valid_o),
+    .amo_res_valid_i(amo_res_valid_o & ~amo_res_o.install),
     .amo_res_kind_i (amo_res_o.kind),
     .res_vb_i       (t2_vb),
     .vb_free_i      (vb_free),
@@ -738,6 +806,44 @@ module gl_coh
   // one atomic op in T1 and T2 at most, so each result matches its op
   a_amo_one_in_pipe :
   assert property (disable iff (!rst_ni) !(t1_valid && t1_op.kind == OpAmo && amo_res_valid_o));
+
+  // An install grant shows its lock from the next cycle, whatever snoops
+  // wait, and a pass that grants a store entry had its slot at T0.
+  logic            install_grant_q;
+  logic [SetW-1:0] install_set_q;
+  logic [WayW-1:0] install_way_q;
+  logic            install_locked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_grant_q <= 1'b0;
+      install_set_q   <= '0;
+      install_way_q   <= '0;
+    end else begin
+      install_grant_q <= st_res_valid_o & st_res_o.install | amo_res_valid_o & amo_res_o.install;
+      install_set_q   <= state_wr_set_o;
+      install_way_q   <= state_wr_way_o;
+    end
+  end
+
+  always_comb begin
+    install_locked = 1'b0;
+    for (int unsigned l = 0; l < NumLocks; l++) begin
+      install_locked |= lock_valid_i[l] && lock_line_i[l][SetW-1:0] == install_set_q
+                        && lock_way_i[l] == install_way_q;
+    end
+  end
+
+  a_install_grant_locked :
+  assert property (disable iff (!rst_ni) install_grant_q |-> install_locked);
+
+  a_install_grant_room :
+  assert property (disable iff (!rst_ni) t0_st_grant |-> st_inst_room_i && !st_grant_busy_q);
+
+  a_install_grant_result :
+  assert property (disable iff (!rst_ni)
+                   st_res_valid_o & st_res_o.install | amo_res_valid_o & amo_res_o.install
+                   |-> inst_done_o && inst_done_taken_o);
 
   a_pinned_not_victim :
   assert property (disable iff (!rst_ni) !install_pinned);

@@ -294,16 +294,28 @@ module gl_coh_decide
         end
       end
 
-      // a snoop may have left owed data in the line since admission
+      // A snoop may have left owed data in the line since admission. A store
+      // or atomic waiting on the fill is granted on E or M and handed to an
+      // Upgrade on S or O.
       OpFillDone: begin
         t1_retry      = fb_owes_i[t1_fb];
         dec.way       = fb_way_i[t1_fb];
         dec.new_state = fb_state_i[t1_fb];
+        if (t1_q.grant) begin
+          if (fb_state_i[t1_fb] == MoesiE || fb_state_i[t1_fb] == MoesiM) begin
+            dec.inst_grant = 1'b1;
+            if (t1_q.write) dec.new_state = MoesiM;
+          end else if (fb_state_i[t1_fb] != MoesiI) begin
+            dec.perm    = 1'b1;
+            dec.upgrade = 1'b1;
+          end
+        end
       end
 
       OpUpgrade: begin
-        dec.old_state = hit_state;
-        dec.new_state = MoesiM;
+        dec.old_state  = hit_state;
+        dec.new_state  = MoesiM;
+        dec.inst_grant = t1_q.grant & hit;
       end
 
       OpOwed: begin

@@ -58,6 +58,8 @@ module gl_coh_write
   output logic                      inst_done_o,
   output gl_inst_kind_e             inst_done_kind_o,
   output logic          [MshrW-1:0] inst_done_index_o,
+  output logic                      inst_done_taken_o,    // target granted or handed over
+  output logic                      amo_wait_write_o,     // the op that got AmoResWait writes
   output logic                      fill_written_o,       // first pass
   output logic                      resv_done_o,          // first pass or upgrade, REQ slot used
   output logic                      fill_drop_o,
@@ -163,6 +165,8 @@ module gl_coh_write
   logic             t2_clean;
   logic             victim_valid;
   logic             victim_dirty;
+  logic             t2_grant;  // install grants its store or atomic target
+  logic             t2_handover;  // install sends the target's Upgrade
 
   assign t2_set = t2_q.line[SetW-1:0];
   assign t2_row_addr = {t2_set, t2_dec_q.way};
@@ -178,6 +182,8 @@ module gl_coh_write
   assign leave_dirty = t2_leave & (t2_dec_q.old_state == MoesiM | t2_dec_q.old_state == MoesiO);
   assign t2_clean = t2_amo & t2_dec_q.clean;
   assign victim_valid = t2_fill & t2_dec_q.old_state != MoesiI;
+  assign t2_grant = t2_valid_q & t2_dec_q.inst_grant;
+  assign t2_handover = t2_valid_q & t2_q.kind == OpFillDone & t2_dec_q.perm;
   assign victim_dirty = t2_fill & (t2_dec_q.old_state == MoesiM | t2_dec_q.old_state == MoesiO);
 
   assign t2_valid_o = t2_valid_q;
@@ -222,8 +228,8 @@ module gl_coh_write
 
   // STORE RESULT
   // The MSHRs answer a permission miss in the same cycle.
-  assign st_res_valid_o = t2_store;
-  assign perm_valid_o = (t2_store | t2_amo) & t2_dec_q.perm;
+  assign st_res_valid_o = t2_store | t2_grant & ~t2_q.grant_amo;
+  assign perm_valid_o = (t2_store | t2_amo) & t2_dec_q.perm | t2_handover;
 
   always_comb begin
     st_res_o       = '0;
@@ -231,6 +237,10 @@ module gl_coh_write
     st_res_o.entry = t2_q.entry;
     st_res_o.way   = t2_dec_q.way;
     if (t2_dec_q.perm) st_res_o.kind = perm_res_i == MissRetry ? StRetry : StWait;
+    if (t2_grant) begin
+      st_res_o.kind    = StGrant;
+      st_res_o.install = 1'b1;
+    end
   end
 
   // Stores carry no virtual address, so the micro-tag comes from the PA.
@@ -240,19 +250,37 @@ module gl_coh_write
     perm_req_o.unique_req = 1'b1;
     perm_req_o.upgrade    = t2_dec_q.upgrade;
     perm_req_o.utag       = utag_hash(t2_q.line[SetW+:VpnW]);
-    perm_req_o.tgt.kind   = t2_q.kind == OpAmo ? TgtAmo : TgtStore;
-    perm_req_o.tgt.id     = t2_q.kind == OpAmo ? '0 : LdIdW'(t2_q.entry);
+    perm_req_o.tgt.kind   = t2_q.kind == OpAmo | t2_q.grant_amo ? TgtAmo : TgtStore;
+    perm_req_o.tgt.id     = t2_q.kind == OpAmo | t2_q.grant_amo ? '0 : LdIdW'(t2_q.entry);
   end
 
   // ATOMIC RESULT
-  assign amo_res_valid_o = t2_amo;
+  assign amo_res_valid_o = t2_amo | t2_grant & t2_q.grant_amo;
 
   always_comb begin
     amo_res_o      = '0;
     amo_res_o.kind = t2_dec_q.amo_res;
     amo_res_o.way  = t2_dec_q.way;
     if (t2_dec_q.perm) amo_res_o.kind = perm_res_i == MissRetry ? AmoResRetry : AmoResWait;
+    if (t2_grant) begin
+      amo_res_o.kind    = AmoResGrant;
+      amo_res_o.install = 1'b1;
+    end
   end
+
+  // The MSHR target of the atomic unit carries no write bit, so the install
+  // takes it from here.
+  logic amo_wait_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amo_wait_write_q <= 1'b0;
+    end else if (t2_amo & t2_dec_q.perm & perm_res_i != MissRetry) begin
+      amo_wait_write_q <= t2_q.write;
+    end
+  end
+
+  assign amo_wait_write_o = amo_wait_write_q;
 
   // a snoop on the line, or the line leaving a way
   assign touch_valid_o = t2_snoop | victim_valid | t2_leave;
@@ -262,6 +290,7 @@ module gl_coh_write
   assign inst_done_o = t2_valid_q & (t2_q.kind == OpFillDone | t2_q.kind == OpUpgrade
                                      | (t2_q.kind == OpFill & t2_dec_q.drop));
   assign inst_done_kind_o = t2_q.kind == OpUpgrade ? InstUpgrade : InstFill;
+  assign inst_done_taken_o = t2_grant | t2_handover & perm_res_i != MissRetry;
   assign inst_done_index_o = t2_q.index;
   assign fill_written_o = t2_valid_q & t2_q.kind == OpFill;
   assign resv_done_o = t2_valid_q & (t2_q.kind == OpFill | t2_q.kind == OpUpgrade) | t2_resv;
@@ -346,6 +375,30 @@ module gl_coh_write
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
+
+  // an install with a waiting store or atomic grants it whenever its line is writable
+  a_install_grants :
+  assert property (disable iff (!rst_ni)
+                   t2_valid_q && t2_q.grant
+                   && (t2_q.kind == OpUpgrade && t2_dec_q.hit
+                       || t2_q.kind == OpFillDone
+                          && (t2_dec_q.new_state == MoesiE || t2_dec_q.new_state == MoesiM))
+                   |-> t2_grant);
+
+  // and hands it to an Upgrade when the line is shared
+  a_install_hands_over :
+  assert property (disable iff (!rst_ni)
+                   t2_valid_q && t2_q.grant && t2_q.kind == OpFillDone
+                   && (t2_dec_q.new_state == MoesiS || t2_dec_q.new_state == MoesiO)
+                   |-> t2_handover && t2_dec_q.upgrade);
+
+  a_grant_only_install :
+  assert property (disable iff (!rst_ni)
+                   t2_grant |-> t2_q.grant && (t2_q.kind == OpFillDone || t2_q.kind == OpUpgrade));
+
+  a_grant_writes_m :
+  assert property (disable iff (!rst_ni)
+                   t2_grant && t2_q.write |-> state_wr_o && state_wr_state_o == MoesiM);
 
   // a WriteClean or a dirty line leaving has a dirty line to send
   a_clean_dirty :

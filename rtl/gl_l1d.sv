@@ -176,6 +176,7 @@ module gl_l1d
   logic                                                         inst_done;
   gl_inst_kind_e                                                inst_done_kind;
   logic             [       MshrW-1:0]                          inst_done_index;
+  logic                                                         inst_done_taken;
   logic             [       NumFb-1:0]                          fb_valid;
   logic             [       NumFb-1:0][   LineW-1:0]            fb_line;
   gl_moesi_e        [       NumFb-1:0]                          fb_state;
@@ -257,6 +258,7 @@ module gl_l1d
   logic                                                         st_op_stop;
   logic                                                         st_res_valid;
   gl_st_res_t                                                   st_res;
+  logic                                                         st_inst_room;
   logic                                                         perm_valid;
   gl_miss_req_t                                                 perm_req;
   gl_miss_res_e                                                 perm_res;
@@ -279,6 +281,7 @@ module gl_l1d
   logic                                                         err_misaligned;
   logic             [         PaW-1:3]                          err_misaligned_wpa;
   logic             [       NumFb-1:0][   UtagW-1:0]            fb_utag;
+  gl_perm_tgt_t     [       NumFb-1:0]                          fb_perm;
 
   // ATOMIC UNIT WIRES
   logic                                                         amo_bank_req;
@@ -354,6 +357,7 @@ module gl_l1d
     .res_i               (st_res),
     .wake_i              (st_wake),
     .wake_err_i          (st_wake_err),
+    .inst_room_o         (st_inst_room),
     .lock_valid_o        (st_lock_valid),
     .lock_line_o         (st_lock_line),
     .lock_way_o          (st_lock_way),
@@ -618,11 +622,13 @@ module gl_l1d
     .inst_done_i        (inst_done),
     .inst_done_kind_i   (inst_done_kind),
     .inst_done_index_i  (inst_done_index),
+    .inst_done_taken_i  (inst_done_taken),
     .fb_valid_o         (fb_valid),
     .fb_line_o          (fb_line),
     .fb_state_o         (fb_state),
     .fb_data_o          (fb_data),
     .fb_utag_o          (fb_utag),
+    .fb_perm_o          (fb_perm),
     .fb_snoop_i         (fb_snoop),
     .fb_snoop_index_i   (fb_snoop_index),
     .fb_snoop_state_i   (fb_snoop_state),
@@ -676,6 +682,7 @@ module gl_l1d
     .st_op_stop_o       (st_op_stop),
     .st_res_valid_o     (st_res_valid),
     .st_res_o           (st_res),
+    .st_inst_room_i     (st_inst_room),
     .amo_op_valid_i     (amo_op_valid),
     .amo_op_i           (amo_op),
     .amo_op_stop_o      (amo_op_stop),
@@ -690,11 +697,13 @@ module gl_l1d
     .inst_done_o        (inst_done),
     .inst_done_kind_o   (inst_done_kind),
     .inst_done_index_o  (inst_done_index),
+    .inst_done_taken_o  (inst_done_taken),
     .fb_valid_i         (fb_valid),
     .fb_line_i          (fb_line),
     .fb_state_i         (fb_state),
     .fb_data_i          (fb_data),
     .fb_utag_i          (fb_utag),
+    .fb_perm_i          (fb_perm),
     .fb_snoop_o         (fb_snoop),
     .fb_snoop_index_o   (fb_snoop_index),
     .fb_snoop_state_o   (fb_snoop_state),

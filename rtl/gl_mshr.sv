@@ -67,16 +67,18 @@ module gl_mshr
   input  logic                      inst_done_i,
   input  gl_inst_kind_e             inst_done_kind_i,
   input  logic          [MshrW-1:0] inst_done_index_i,
+  input  logic                      inst_done_taken_i,
 
   // FILL BUFFER VIEW
-  output logic      [NumFb-1:0]               fb_valid_o,
-  output logic      [NumFb-1:0][   LineW-1:0] fb_line_o,
-  output gl_moesi_e [NumFb-1:0]               fb_state_o,
-  output logic      [NumFb-1:0][LineBits-1:0] fb_data_o,
-  output logic      [NumFb-1:0][   UtagW-1:0] fb_utag_o,
-  input  logic                                fb_snoop_i,
-  input  logic      [MshrW-1:0]               fb_snoop_index_i,
-  input  gl_moesi_e                           fb_snoop_state_i,
+  output logic         [NumFb-1:0]               fb_valid_o,
+  output logic         [NumFb-1:0][   LineW-1:0] fb_line_o,
+  output gl_moesi_e    [NumFb-1:0]               fb_state_o,
+  output logic         [NumFb-1:0][LineBits-1:0] fb_data_o,
+  output logic         [NumFb-1:0][   UtagW-1:0] fb_utag_o,
+  output gl_perm_tgt_t [NumFb-1:0]               fb_perm_o,
+  input  logic                                   fb_snoop_i,
+  input  logic         [MshrW-1:0]               fb_snoop_index_i,
+  input  gl_moesi_e                              fb_snoop_state_i,
 
   // MSHR VIEW
   output logic [NumMshr-1:0]            mshr_valid_o,
@@ -212,6 +214,7 @@ module gl_mshr
   gl_req_op_e   [ NumMshr-1:0]               mshr_op;
   logic         [ NumMshr-1:0]               mshr_crit_beat;
   logic         [ NumMshr-1:0][    CntW-1:0] mshr_count;
+  gl_perm_tgt_t [ NumMshr-1:0]               mshr_perm;
   logic         [ NumPend-1:0]               pend_valid;
   logic         [ NumPend-1:0][   LineW-1:0] pend_line;
   logic         [ NumPend-1:0][    CntW-1:0] pend_count;
@@ -236,6 +239,9 @@ module gl_mshr
   logic                                      upgrade_amo_wake;
 
   // ALLOCATION
+  // The state pipe's Upgrade for the target of a line installed in S comes in the cycle
+  // of its inst_done, and must not be refused by that line, which frees next.
+  logic         [   NumFb-1:0]               perm_skip_fb;
   gl_miss_res_e [  NumReq-1:0]               alloc_res;
   logic         [  NumReq-1:0]               to_mshr;
   logic         [  NumReq-1:0]               to_pend;
@@ -270,6 +276,7 @@ module gl_mshr
     .fb_open_i     (fb_open),
     .fb_line_i     (fb_line_o),
     .fb_count_i    (fb_count),
+    .perm_skip_fb_i(perm_skip_fb),
     .vb_valid_i    (vb_valid_i),
     .vb_line_i     (vb_line_i),
     .res_o         (alloc_res),
@@ -369,11 +376,13 @@ module gl_mshr
       inst_o.index[FbIdxW-1:0] = inst_sel[FbIdxW-1:0];
       inst_o.line = fb_line_o[FbIdxW'(inst_sel)];
       inst_o.grant = fb_inst_grant[FbIdxW'(inst_sel)];
+      inst_o.perm = fb_perm_o[FbIdxW'(inst_sel)];
     end else begin
       inst_o.kind  = InstUpgrade;
       inst_o.index = MshrW'(32'(inst_sel) - NumFb);
       inst_o.line  = mshr_line[IdxW'(32'(inst_sel)-NumFb)];
       inst_o.grant = MoesiM;
+      inst_o.perm  = mshr_perm[IdxW'(32'(inst_sel)-NumFb)];
     end
   end
 
@@ -382,6 +391,11 @@ module gl_mshr
   assign inst_fire_fill = inst_fire && 32'(inst_sel) < NumFb;
   assign inst_done_fill = inst_done_i && inst_done_kind_i == InstFill &&
       32'(inst_done_index_i) < NumFb;
+
+  always_comb begin
+    perm_skip_fb = '0;
+    if (inst_done_fill) perm_skip_fb[inst_done_index_i[FbIdxW-1:0]] = 1'b1;
+  end
 
   // COMPACK OUT
   logic [   PickW-1:0] ack_cand;
@@ -468,6 +482,7 @@ module gl_mshr
     .inst_index_i       (inst_upgrade_index),
     .inst_done_i        (inst_done_upgrade),
     .inst_done_index_i  (inst_done_upgrade_index),
+    .inst_done_taken_i  (inst_done_taken_i),
     .ack_free_i         (ack_free),
     .ack_free_index_i   (ack_free_index),
     .free_o             (mshr_free),
@@ -486,6 +501,7 @@ module gl_mshr
     .op_o               (mshr_op),
     .crit_beat_o        (mshr_crit_beat),
     .count_o            (mshr_count),
+    .perm_o             (mshr_perm),
     .pend_valid_o       (pend_valid),
     .pend_line_o        (pend_line),
     .pend_count_o       (pend_count),
@@ -533,6 +549,7 @@ module gl_mshr
     .inst_entry_i     (inst_sel[FbIdxW-1:0]),
     .inst_done_i      (inst_done_fill),
     .inst_done_entry_i(inst_done_index_i[FbIdxW-1:0]),
+    .inst_done_taken_i(inst_done_taken_i),
     .ack_fire_i       (ack_fire_fill),
     .ack_entry_i      (ack_sel[FbIdxW-1:0]),
     .fb_snoop_i       (fb_snoop_i),
@@ -551,6 +568,7 @@ module gl_mshr
     .fb_state_o       (fb_state_o),
     .fb_data_o        (fb_data_o),
     .fb_utag_o        (fb_utag_o),
+    .fb_perm_o        (fb_perm_o),
     .fill_valid_o     (fill_valid_o),
     .fill_rsp_o       (fill_rsp_o),
     .fill_stop_i      (fill_stop_i),

@@ -42,6 +42,7 @@ module gl_mshr_alloc
   input  logic         [   NumFb-1:0]            fb_open_i,       // first beat in, line incomplete
   input  logic         [   NumFb-1:0][LineW-1:0] fb_line_i,
   input  logic         [   NumFb-1:0][ CntW-1:0] fb_count_i,
+  input  logic         [   NumFb-1:0]            perm_skip_fb_i,  // line that installs this cycle
   // VICTIM BUFFER
   input  logic         [   NumVb-1:0]            vb_valid_i,
   input  logic         [   NumVb-1:0][LineW-1:0] vb_line_i,
@@ -147,11 +148,12 @@ module gl_mshr_alloc
       fb_count = '0;
       for (int unsigned f = 0; f < NumFb; f++) begin
         logic match;
-        match          = fb_valid_i[f] && fb_line_i[f] == req_line_i[r];
-        hit_fb[r]      = hit_fb[r] | match;
+        match          = fb_valid_i[f] && fb_line_i[f] == req_line_i[r]
+                         && !(r == NumReq - 1 && perm_skip_fb_i[f]);
+        hit_fb[r] = hit_fb[r] | match;
         hit_fb_open[r] = hit_fb_open[r] | (match & fb_open_i[f]);
-        fb_index       = fb_index | ({IdxW{match}} & IdxW'(f));
-        fb_count       = fb_count | ({CntW{match}} & fb_count_i[f]);
+        fb_index = fb_index | ({IdxW{match}} & IdxW'(f));
+        fb_count = fb_count | ({CntW{match}} & fb_count_i[f]);
       end
       if (hit_fb_open[r]) begin
         hit_index[r] = fb_index;

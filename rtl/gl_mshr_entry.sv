@@ -53,26 +53,28 @@ module gl_mshr_entry
   input logic [  IdxW-1:0] inst_index_i,
   input logic              inst_done_i,          // upgrade install written
   input logic [  IdxW-1:0] inst_done_index_i,
+  input logic              inst_done_taken_i,    // and its store or atomic granted
   input logic              ack_free_i,           // upgrade CompAck sent
   input logic [  IdxW-1:0] ack_free_index_i,
 
   // MSHR STATUS
-  output logic       [NumMshr-1:0]               free_o,
-  output logic       [NumMshr-1:0]               busy_o,
-  output logic       [NumMshr-1:0]               open_o,       // still takes targets
-  output logic       [NumMshr-1:0]               upgrade_o,
-  output logic       [NumMshr-1:0]               sending_o,    // waits for REQ
-  output logic       [NumMshr-1:0]               wait_data_o,
-  output logic       [NumMshr-1:0]               wait_comp_o,
-  output logic       [NumMshr-1:0]               granted_o,    // upgrade install not taken
-  output logic       [NumMshr-1:0]               acking_o,     // CompAck not yet sent
-  output logic       [NumMshr-1:0]               has_fb_o,
-  output logic       [NumMshr-1:0][  FbIdxW-1:0] fb_o,
-  output logic       [NumMshr-1:0][NumBeats-1:0] beat_o,
-  output logic       [NumMshr-1:0][   LineW-1:0] line_o,
-  output gl_req_op_e [NumMshr-1:0]               op_o,
-  output logic       [NumMshr-1:0]               crit_beat_o,
-  output logic       [NumMshr-1:0][    CntW-1:0] count_o,
+  output logic         [NumMshr-1:0]               free_o,
+  output logic         [NumMshr-1:0]               busy_o,
+  output logic         [NumMshr-1:0]               open_o,       // still takes targets
+  output logic         [NumMshr-1:0]               upgrade_o,
+  output logic         [NumMshr-1:0]               sending_o,    // waits for REQ
+  output logic         [NumMshr-1:0]               wait_data_o,
+  output logic         [NumMshr-1:0]               wait_comp_o,
+  output logic         [NumMshr-1:0]               granted_o,    // upgrade install not taken
+  output logic         [NumMshr-1:0]               acking_o,     // CompAck not yet sent
+  output logic         [NumMshr-1:0]               has_fb_o,
+  output logic         [NumMshr-1:0][  FbIdxW-1:0] fb_o,
+  output logic         [NumMshr-1:0][NumBeats-1:0] beat_o,
+  output logic         [NumMshr-1:0][   LineW-1:0] line_o,
+  output gl_req_op_e   [NumMshr-1:0]               op_o,
+  output logic         [NumMshr-1:0]               crit_beat_o,
+  output logic         [NumMshr-1:0][    CntW-1:0] count_o,
+  output gl_perm_tgt_t [NumMshr-1:0]               perm_o,       // store or atomic target
 
   // PENDING-MISS QUEUE STATUS
   output logic [ NumPend-1:0]            pend_valid_o,
@@ -161,6 +163,14 @@ module gl_mshr_entry
       op_o[i] = miss_q[i].op;
       crit_beat_o[i] = miss_q[i].list.tgt[0].offset[OffW-1];
       count_o[i] = miss_q[i].list.count;
+      perm_o[i] = '0;
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        if (t < 32'(miss_q[i].list.count) && miss_q[i].list.tgt[t].kind != TgtLoad) begin
+          perm_o[i].valid = 1'b1;
+          perm_o[i].amo   = miss_q[i].list.tgt[t].kind == TgtAmo;
+          perm_o[i].entry = perm_o[i].amo ? '0 : StBufW'(miss_q[i].list.tgt[t].id);
+        end
+      end
     end
     has_fb_o = has_fb_q;
     fb_o     = fb_q;
@@ -367,10 +377,11 @@ module gl_mshr_entry
     if (inst_done_i && state_q[inst_done_index_i] == MsInst) begin
       for (int unsigned t = 0; t < NumTgt; t++) begin
         if (t < 32'(miss_q[inst_done_index_i].list.count)) begin
-          if (miss_q[inst_done_index_i].list.tgt[t].kind == TgtStore &&
+          if (miss_q[inst_done_index_i].list.tgt[t].kind == TgtStore && !inst_done_taken_i &&
               32'(miss_q[inst_done_index_i].list.tgt[t].id) < NumSt)
             st_wake_o[miss_q[inst_done_index_i].list.tgt[t].id[StIdxW-1:0]] = 1'b1;
-          if (miss_q[inst_done_index_i].list.tgt[t].kind == TgtAmo) amo_wake_o = 1'b1;
+          if (miss_q[inst_done_index_i].list.tgt[t].kind == TgtAmo && !inst_done_taken_i)
+            amo_wake_o = 1'b1;
         end
       end
     end

@@ -49,6 +49,7 @@ module gl_mshr_fill
   input logic      [FbIdxW-1:0] inst_entry_i,
   input logic                   inst_done_i,
   input logic      [FbIdxW-1:0] inst_done_entry_i,
+  input logic                   inst_done_taken_i,  // the install granted its store or atomic
   input logic                   ack_fire_i,
   input logic      [FbIdxW-1:0] ack_entry_i,
   input logic                   fb_snoop_i,
@@ -66,11 +67,12 @@ module gl_mshr_fill
   output gl_moesi_e [NumFb-1:0]           inst_grant_o, // as received
 
   // FILL BUFFER VIEW
-  output logic      [NumFb-1:0]               fb_valid_o,
-  output logic      [NumFb-1:0][   LineW-1:0] fb_line_o,
-  output gl_moesi_e [NumFb-1:0]               fb_state_o,
-  output logic      [NumFb-1:0][LineBits-1:0] fb_data_o,
-  output logic      [NumFb-1:0][   UtagW-1:0] fb_utag_o,
+  output logic         [NumFb-1:0]               fb_valid_o,
+  output logic         [NumFb-1:0][   LineW-1:0] fb_line_o,
+  output gl_moesi_e    [NumFb-1:0]               fb_state_o,
+  output logic         [NumFb-1:0][LineBits-1:0] fb_data_o,
+  output logic         [NumFb-1:0][   UtagW-1:0] fb_utag_o,
+  output gl_perm_tgt_t [NumFb-1:0]               fb_perm_o,
 
   // FILL ANSWERS
   output logic         [NumPipes-1:0] fill_valid_o,
@@ -100,6 +102,20 @@ module gl_mshr_fill
     FbDrain = 3'd4   // installed or failed, answers and CompAck may remain
   } fb_state_e;
 
+  // the store buffer entry or atomic unit among a list's targets
+  function automatic gl_perm_tgt_t perm_of(gl_tgt_t [NumTgt-1:0] tgt, logic [CntW-1:0] count);
+    gl_perm_tgt_t perm;
+    perm = '0;
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      if (t < 32'(count) && tgt[t].kind != TgtLoad) begin
+        perm.valid = 1'b1;
+        perm.amo   = tgt[t].kind == TgtAmo;
+        perm.entry = tgt[t].kind == TgtAmo ? '0 : StBufW'(tgt[t].id);
+      end
+    end
+    return perm;
+  endfunction
+
   function automatic logic kill_hits(logic valid, gl_ld_kill_t kill, gl_tgt_kind_e kind,
                                      logic [LdIdW-1:0] id);
     return valid && kind == TgtLoad && ld_kill_covers(id, kill.id, kill.younger);
@@ -126,6 +142,8 @@ module gl_mshr_fill
   logic      [NumFb-1:0][    IdxW-1:0] txn_d;
   logic      [NumFb-1:0]               ack_q;
   logic      [NumFb-1:0]               ack_d;
+  logic      [NumFb-1:0]               ack_hold_q;  // CompAck waits for the install
+  logic      [NumFb-1:0]               ack_hold_d;
   gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_q;
   gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_d;
   logic      [NumFb-1:0][  NumTgt-1:0] dead_q;
@@ -158,7 +176,8 @@ module gl_mshr_fill
       fb_data_o[f]    = data_q[f];
       fb_utag_o[f]    = utag_q[f];
       inst_grant_o[f] = inst_grant_q[f];
-      ack_o[f]        = ack_q[f];
+      ack_o[f]        = ack_q[f] & ~ack_hold_q[f];
+      fb_perm_o[f]    = perm_of(tgt_q[f], count_q[f]);
       txn_o[f]        = txn_q[f];
       count_o[f]      = count_q[f];
     end
@@ -234,6 +253,7 @@ module gl_mshr_fill
     err_d        = err_q;
     txn_d        = txn_q;
     ack_d        = ack_q;
+    ack_hold_d   = ack_hold_q;
     tgt_d        = tgt_q;
     dead_d       = dead_q;
     count_d      = count_q;
@@ -246,7 +266,10 @@ module gl_mshr_fill
       end
       if (fb_snoop_i && 32'(fb_snoop_index_i) == f) grant_d[f] = fb_snoop_state_i;
       if (inst_fire_i && inst_entry_i == FbIdxW'(f)) st_d[f] = FbInst;
-      if (inst_done_i && inst_done_entry_i == FbIdxW'(f) && st_q[f] == FbInst) st_d[f] = FbDrain;
+      if (inst_done_i && inst_done_entry_i == FbIdxW'(f) && st_q[f] == FbInst) begin
+        st_d[f]       = FbDrain;
+        ack_hold_d[f] = 1'b0;
+      end
       if (ack_fire_i && ack_entry_i == FbIdxW'(f)) ack_d[f] = 1'b0;
       if (st_q[f] == FbDrain && !answers_left[f] && !ack_q[f]) st_d[f] = FbFree;
     end
@@ -284,6 +307,12 @@ module gl_mshr_fill
             kill_hits(ld_kill_valid_i, ld_kill_i, merge_tgt_i[r].kind, merge_tgt_i[r].id);
         count_d[entry] = CntW'(merge_slot_i[r]) + 1'b1;
       end
+    end
+    // A store or atomic target holds the CompAck until its install has granted it, so the
+    // home sends no snoop for the line before. A failed line installs nothing.
+    if (beat_valid_i && beat_last_i) begin
+      ack_hold_d[beat_entry_i] = !(|err_d[beat_entry_i]) &&
+          perm_of(tgt_d[beat_entry_i], count_d[beat_entry_i]).valid;
     end
   end
 
@@ -328,10 +357,10 @@ module gl_mshr_fill
     for (int unsigned t = 0; t < NumTgt; t++) begin
       if (inst_done_i && st_q[inst_done_entry_i] == FbInst &&
           t < 32'(count_q[inst_done_entry_i])) begin
-        if (tgt_q[inst_done_entry_i][t].kind == TgtStore &&
+        if (tgt_q[inst_done_entry_i][t].kind == TgtStore && !inst_done_taken_i &&
             32'(tgt_q[inst_done_entry_i][t].id) < NumSt)
           st_wake_o[tgt_q[inst_done_entry_i][t].id[StIdxW-1:0]] = 1'b1;
-        if (tgt_q[inst_done_entry_i][t].kind == TgtAmo) amo_wake_o = 1'b1;
+        if (tgt_q[inst_done_entry_i][t].kind == TgtAmo && !inst_done_taken_i) amo_wake_o = 1'b1;
       end
       if (failed_q && t < 32'(count_q[failed_entry_q])) begin
         if (tgt_q[failed_entry_q][t].kind == TgtStore && 32'(tgt_q[failed_entry_q][t].id) < NumSt)
@@ -351,6 +380,7 @@ module gl_mshr_fill
       err_q          <= '0;
       txn_q          <= '0;
       ack_q          <= '0;
+      ack_hold_q     <= '0;
       done_q         <= '0;
       cover_q        <= '0;
       covering_q     <= 1'b0;
@@ -362,6 +392,7 @@ module gl_mshr_fill
       err_q          <= err_d;
       txn_q          <= txn_d;
       ack_q          <= ack_d;
+      ack_hold_q     <= ack_hold_d;
       done_q         <= done_d;
       cover_q        <= cover_d;
       covering_q     <= covering;
@@ -412,7 +443,24 @@ module gl_mshr_fill
   a_inst_done_known :
   assert property (inst_done_i |-> st_q[inst_done_entry_i] == FbInst);
   a_ack_owed :
-  assert property (ack_fire_i |-> ack_q[ack_entry_i]);
+  assert property (ack_fire_i |-> ack_q[ack_entry_i] && !ack_hold_q[ack_entry_i]);
+  // a held CompAck belongs to a line that still waits for its install
+  a_ack_hold_installing :
+  assert property (ack_hold_q != '0 |-> (ack_hold_q & ack_q) == ack_hold_q);
+  // at most one store or atomic target in a list
+  logic [NumFb-1:0] perm_twice;
+  always_comb begin
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      int unsigned perms;
+      perms = 0;
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        if (t < 32'(count_q[f]) && tgt_q[f][t].kind != TgtLoad) perms++;
+      end
+      perm_twice[f] = st_q[f] != FbFree && perms > 1;
+    end
+  end
+  a_one_perm_target :
+  assert property (perm_twice == '0);
   // the failed entry still holds its list when the wake reads it
   a_failed_held :
   assert property (failed_q |-> st_q[failed_entry_q] == FbDrain && ack_q[failed_entry_q]);

@@ -317,12 +317,20 @@ package gl_pkg;
     InstUpgrade = 1'b1
   } gl_inst_kind_e;
 
+  // store buffer entry or atomic unit waiting on a miss, granted by its install
+  typedef struct packed {
+    logic              valid;
+    logic              amo;
+    logic [StBufW-1:0] entry;
+  } gl_perm_tgt_t;
+
   // fill buffer line or granted upgrade waiting for the state pipe
   typedef struct packed {
     gl_inst_kind_e    kind;
     logic [MshrW-1:0] index;  // fill buffer entry, or MSHR for an upgrade
     logic [LineW-1:0] line;
     gl_moesi_e        grant;
+    gl_perm_tgt_t     perm;
   } gl_install_t;
 
   // LINE LOCKS
@@ -347,7 +355,8 @@ package gl_pkg;
   typedef struct packed {
     gl_st_res_kind_e   kind;
     logic [StBufW-1:0] entry;
-    logic [WayW-1:0]   way;    // granted way
+    logic [WayW-1:0]   way;      // granted way
+    logic              install;  // granted by the install of its miss
   } gl_st_res_t;
 
   // ATOMIC UNIT AND STATE PIPE
@@ -380,7 +389,8 @@ package gl_pkg;
 
   typedef struct packed {
     gl_amo_res_kind_e kind;
-    logic [WayW-1:0]  way;   // granted way
+    logic [WayW-1:0]  way;      // granted way
+    logic             install;  // granted by the install of its miss
   } gl_amo_res_t;
 
   // one bank access; row is {set, way}

@@ -29,8 +29,9 @@ module gl_st_buf
   input  gl_st_res_t res_i,
 
   // MSHR WAKES
-  input logic [NumSt-1:0] wake_i,
-  input logic [NumSt-1:0] wake_err_i,
+  input  logic [NumSt-1:0] wake_i,
+  input  logic [NumSt-1:0] wake_err_i,
+  output logic             inst_room_o, // a lock slot is free for an install grant
 
   // LINE LOCKS
   output logic [NumStLocks-1:0]            lock_valid_o,
@@ -105,8 +106,10 @@ module gl_st_buf
   logic [NumSt-1:0] dropping;
   logic [NumSt-1:0] freeing;
   logic             grant;
+  logic             op_res;  // result of an op, not an install grant
 
-  assign grant = res_valid_i && res_i.kind == StGrant;
+  assign grant  = res_valid_i && res_i.kind == StGrant;
+  assign op_res = res_valid_i && !res_i.install;
 
   always_comb begin
     for (int unsigned i = 0; i < NumSt; i++) begin
@@ -161,7 +164,8 @@ module gl_st_buf
 
   // DRAIN PICK
   // An op reserves a lock slot from the cycle it is loaded until its result,
-  // or until the write lands when the result is a grant.
+  // or until the write lands when the result is a grant. While an entry waits
+  // on an MSHR, one slot is kept for the install grant that can end the wait.
   logic      [     NumSt-1:0] eligible;
   logic      [     NumSt-1:0] pick;
   logic      [    StBufW-1:0] pick_entry;
@@ -171,6 +175,8 @@ module gl_st_buf
   logic                       op_load;
   logic      [LockCountW-1:0] inflight_q;
   logic      [LockCountW-1:0] locks_used;
+  logic                       any_waiting;
+  logic      [LockCountW-1:0] op_slots;
 
   always_comb begin
     for (int unsigned i = 0; i < NumSt; i++) begin
@@ -192,8 +198,15 @@ module gl_st_buf
 
   assign pick_index = pick_entry[IdxW-1:0];
 
+  always_comb begin
+    any_waiting = 1'b0;
+    for (int unsigned i = 0; i < NumSt; i++) any_waiting |= state_q[i] == EntWaiting;
+  end
+
+  assign op_slots = any_waiting ? LockCountW'(1) : LockCountW'(NumStLocks);
   assign op_load = (!op_valid_q || !op_stop_i) && eligible != '0 &&
-      32'(inflight_q) + 32'(locks_used) < NumStLocks;
+      32'(inflight_q) + 32'(locks_used) < 32'(op_slots);
+  assign inst_room_o = 32'(inflight_q) + 32'(locks_used) < NumStLocks;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,7 +221,7 @@ module gl_st_buf
       end else if (!op_stop_i) begin
         op_valid_q <= 1'b0;
       end
-      inflight_q <= inflight_q + LockCountW'(op_load) - LockCountW'(res_valid_i);
+      inflight_q <= inflight_q + LockCountW'(op_load) - LockCountW'(op_res);
     end
   end
 
@@ -281,6 +294,7 @@ module gl_st_buf
         end
         EntWaiting: begin
           if (dropping[i]) state_d[i] = EntFree;
+          else if (res_hit[i] && res_i.install) state_d[i] = EntGranted;
           else if (wake_i[i]) state_d[i] = EntReady;
         end
         EntBackoff: begin
@@ -432,7 +446,22 @@ module gl_st_buf
 
   a_res_once :
   assert property (disable iff (!rst_ni)
-    res_valid_i |-> state_q[res_index] == EntAsked && !(op_valid_q && op_q.entry == res_i.entry));
+    op_res |-> state_q[res_index] == EntAsked && !(op_valid_q && op_q.entry == res_i.entry));
+
+  // an install grant goes to a waiting entry and always finds a free lock slot
+  a_install_waiting :
+  assert property (disable iff (!rst_ni)
+    res_valid_i && res_i.install |-> res_i.kind == StGrant && state_q[res_index] == EntWaiting
+                                     && !wake_i[res_index] && !wake_err_i[res_index]);
+
+  a_install_slot :
+  assert property (disable iff (!rst_ni)
+    res_valid_i && res_i.install |-> 32'(inflight_q) + 32'(locks_used) < NumStLocks);
+
+  // while an entry waits, an op loads only with every slot free
+  a_op_keeps_slot :
+  assert property (disable iff (!rst_ni)
+    op_load && any_waiting |-> inflight_q == '0 && locks_used == '0);
 
   a_res_kind :
   assert property (disable iff (!rst_ni) res_valid_i |-> res_i.kind != 2'd3);
@@ -441,7 +470,7 @@ module gl_st_buf
   assert property (disable iff (!rst_ni) 32'(inflight_q) + 32'(locks_used) <= NumStLocks);
 
   a_res_in_flight :
-  assert property (disable iff (!rst_ni) res_valid_i |-> inflight_q != '0);
+  assert property (disable iff (!rst_ni) op_res |-> inflight_q != '0);
 
   a_locks_granted :
   assert property (disable iff (!rst_ni) $countones(granted) == 32'(locks_used));
