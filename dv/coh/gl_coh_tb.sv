@@ -46,6 +46,7 @@ module gl_coh_tb;
   gl_install_t                                       inst;
   logic                                              inst_stop;
   logic                                              inst_done;
+  logic                                              inst_done_taken;
   gl_inst_kind_e                                     inst_done_kind;
   logic             [       MshrW-1:0]               inst_done_index;
   logic             [       NumFb-1:0]               fb_valid;
@@ -111,6 +112,8 @@ module gl_coh_tb;
   gl_miss_req_t                                      perm_req;
   gl_miss_res_e                                      perm_res;
   logic             [       NumFb-1:0][   UtagW-1:0] fb_utag;
+  gl_perm_tgt_t     [       NumFb-1:0]               fb_perm;
+  logic                                              st_inst_room;
   logic             [    NumLocks-1:0]               dut_lock_valid;
   logic             [    NumLocks-1:0][   LineW-1:0] dut_lock_line;
   logic             [    NumLocks-1:0][    WayW-1:0] dut_lock_way;
@@ -148,6 +151,7 @@ module gl_coh_tb;
     .inst_i             (inst),
     .inst_stop_o        (inst_stop),
     .inst_done_o        (inst_done),
+    .inst_done_taken_o  (inst_done_taken),
     .inst_done_kind_o   (inst_done_kind),
     .inst_done_index_o  (inst_done_index),
     .fb_valid_i         (fb_valid),
@@ -209,6 +213,7 @@ module gl_coh_tb;
     .st_op_stop_o       (st_op_stop),
     .st_res_valid_o     (st_res_valid),
     .st_res_o           (st_res),
+    .st_inst_room_i     (st_inst_room),
     .perm_valid_o       (perm_valid),
     .perm_req_o         (perm_req),
     .perm_res_i         (perm_res),
@@ -220,7 +225,8 @@ module gl_coh_tb;
     .amo_wb_done_o      (amo_wb_done),
     .touch_valid_o      (touch_valid),
     .touch_line_o       (touch_line),
-    .fb_utag_i          (fb_utag)
+    .fb_utag_i          (fb_utag),
+    .fb_perm_i          (fb_perm)
   );
 
   // the fabric port's Evict and writeback queue, which the state pipe fills
@@ -461,11 +467,14 @@ module gl_coh_tb;
 
   // ------------------------------------------------------------------------
   // FILL BUFFER AND MSHR MODEL
-  gl_install_t inst_queue    [      $];
-  bit          inst_hold;
+  gl_install_t inst_queue[$];
+  bit inst_hold;
   int unsigned fills_done;
   int unsigned upgrades_done;
-  bit          converted     [NumMshr];
+  bit converted[NumMshr];
+  gl_perm_tgt_t upg_perm[NumMshr];  // target granted by the upgrade's install
+  longint unsigned inst_taken_cycle[logic [LineW-1:0]];  // install channel transfer
+  longint unsigned fb_snoop_cycle[logic [LineW-1:0]];  // a snoop changed the fill buffer line
 
   function automatic int free_fb();
     for (int e = 0; e < NumFb; e++) begin
@@ -481,7 +490,7 @@ module gl_coh_tb;
   endfunction
 
   // a line's last beat arrives: it waits in the fill buffer and is offered
-  task automatic fill(logic [LineW-1:0] line, gl_moesi_e grant);
+  task automatic fill(logic [LineW-1:0] line, gl_moesi_e grant, gl_perm_tgt_t perm = '0);
     int          e;
     gl_install_t item;
     e = free_fb();
@@ -496,6 +505,7 @@ module gl_coh_tb;
     fb_state[e] = grant;
     fb_data[e] = rand_line_data();
     fb_utag[e] = UtagW'($urandom);
+    fb_perm[e] = perm;
     ref_loc[line] = LocCache;
     ref_state[line] = grant;
     ref_data[line] = fb_data[e];
@@ -503,6 +513,7 @@ module gl_coh_tb;
     item.index = MshrW'(e);
     item.line = line;
     item.grant = grant;
+    item.perm = perm;
     inst_queue.push_back(item);
   endtask
 
@@ -513,12 +524,14 @@ module gl_coh_tb;
     converted[index]    = 0;
   endtask
 
-  task automatic comp(int unsigned index);
+  task automatic comp(int unsigned index, gl_perm_tgt_t perm = '0);
     gl_install_t item;
     item.kind = InstUpgrade;
     item.index = MshrW'(index);
     item.line = mshr_line[index];
     item.grant = MoesiM;
+    item.perm = perm;
+    upg_perm[index] = perm;
     ref_state[mshr_line[index]] = MoesiM;
     inst_queue.push_back(item);
   endtask
@@ -528,11 +541,17 @@ module gl_coh_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (inst_valid && !inst_stop) void'(inst_queue.pop_front());
+      if (inst_valid && !inst_stop) begin
+        inst_taken_cycle[inst.line] = cyc;
+        void'(inst_queue.pop_front());
+      end
+      if (fb_snoop) fb_snoop_cycle[fb_line[fb_snoop_index[$clog2(NumFb)-1:0]]] = cyc;
       if (fb_snoop) fb_state[fb_snoop_index] <= fb_snoop_state;
+      if (inst_done) inst_done_check();
       if (inst_done) begin
         if (inst_done_kind == InstFill) begin
           if (!fb_valid[inst_done_index]) fail("inst_done for a free fill buffer line");
+          fb_perm[inst_done_index]  <= '0;
           fb_valid[inst_done_index] <= 1'b0;
           // a freed line's data is gone, so a late read of it shows
           fb_data[inst_done_index]  <= rand_line_data();
@@ -599,6 +618,7 @@ module gl_coh_tb;
         rsp_seen++;
         if (rsp.op != RspSnpResp) fail("RSP out carries a CompAck");
         else if (race_open.exists(id)) begin
+          rsp_cycle[id]  = cyc;
           race_state[id] = rsp.state;
           race_flag[id]  = rsp.data;
           race_open.delete(id);
@@ -791,7 +811,90 @@ module gl_coh_tb;
   logic [LineBits-1:0] race_data[int unsigned];
   bit race_lines[line_t];  // the test checks their upgrade flag
 
-  assign st_op_valid = rst_n && st_op_queue.size() != 0;
+  // INSTALL GRANT MODEL
+  // The store buffer loads no op while an entry waits and a slot is in use,
+  // and offers the install grant a slot while one is free.
+  bit st_waiting[int unsigned];  // StWait seen, neither granted nor asked again
+  bit st_op_shown;
+  int unsigned inst_st_grants;
+  int unsigned inst_amo_grants;
+  int unsigned inst_wakes;
+  bit perm_woken[int unsigned];  // store entries woken without a grant
+  bit amo_woken;
+  bit handed_over[line_t];  // install sent the target's Upgrade
+  longint unsigned grant_cycle[line_t];  // install grant of the line
+  longint unsigned landed_cycle[line_t];  // its locked write
+  longint unsigned inst_done_cycle[line_t];
+  longint unsigned rsp_cycle[int unsigned];  // SnpResp of a race snoop
+
+  function automatic int unsigned st_slots_used();
+    int unsigned used = st_open.size();
+    for (int s = 0; s < NumStLocks; s++) used += sb_busy[s];
+    return used;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      st_op_shown = 1'b0;
+      st_inst_room <= 1'b0;
+    end else begin
+      if (!st_op_shown && st_op_queue.size() != 0
+          && (st_waiting.size() == 0 || st_slots_used() == 0))
+        st_op_shown = 1'b1;
+      st_inst_room <= st_slots_used() + st_op_shown < NumStLocks;
+    end
+  end
+
+  // target of the install done in this cycle
+  function automatic gl_perm_tgt_t done_perm();
+    if (inst_done_kind == InstFill) return fb_perm[inst_done_index[$clog2(NumFb)-1:0]];
+    return upg_perm[inst_done_index];
+  endfunction
+
+  function automatic line_t done_line();
+    if (inst_done_kind == InstFill) return fb_line[inst_done_index[$clog2(NumFb)-1:0]];
+    return mshr_line[inst_done_index];
+  endfunction
+
+  // A target is granted when its line is installed in E or M, handed to an
+  // Upgrade in S or O, and woken otherwise or when no MSHR takes the Upgrade.
+  // The grant itself is checked by the store and atomic models.
+  task automatic inst_done_check();
+    gl_perm_tgt_t perm = done_perm();
+    line_t        line = done_line();
+    gl_moesi_e    state = MoesiM;
+    bit           grant;
+    bit           handover;
+    if (inst_done_kind == InstFill) state = fb_state[inst_done_index[$clog2(NumFb)-1:0]];
+    grant = perm.valid && state inside {MoesiE, MoesiM};
+    handover = perm.valid && state inside {MoesiS, MoesiO};
+    inst_done_cycle[line] = cyc;
+    if (inst_done_taken != (grant || handover && perm_answer != MissRetry))
+      fail($sformatf(
+           "install of %h in %s with target %0d: taken %0d",
+           line,
+           state.name(),
+           perm.valid,
+           inst_done_taken
+           ));
+    if (grant && !(perm.amo ? amo_res_valid && amo_res.install : st_res_valid && st_res.install))
+      fail($sformatf("install of %h grants, but no install result came", line));
+    if (handover) begin
+      if (!perm_valid || !perm_req.upgrade || perm_req.line != line || !perm_req.unique_req
+          || perm_req.tgt.kind != (perm.amo ? TgtAmo : TgtStore)
+          || (!perm.amo && perm_req.tgt.id != LdIdW'(perm.entry)))
+        fail($sformatf("install of %h in %s did not send its target's Upgrade", line, state.name()
+             ));
+      else if (perm_answer != MissRetry) handed_over[line] = 1;
+    end
+    if (perm.valid && !inst_done_taken) begin
+      inst_wakes++;
+      if (perm.amo) amo_woken = 1;
+      else perm_woken[perm.entry] = 1;
+    end
+  endtask
+
+  assign st_op_valid = rst_n && st_op_shown && st_op_queue.size() != 0;
   assign st_op = st_op_queue.size() != 0 ? st_op_queue[0] : '0;
   assign perm_res = perm_answer;
 
@@ -839,6 +942,7 @@ module gl_coh_tb;
           end
           data_mem[{SetW'(set), sb_lock_way[s]}][word*WordW+:WordW] = value;
           if (ref_data.exists(line)) ref_data[line][word*WordW+:WordW] = value;
+          landed_cycle[line] = cyc;
           sb_lock_valid[s] <= 1'b0;
           sb_busy[s] = 0;
           st_writes++;
@@ -852,12 +956,16 @@ module gl_coh_tb;
           fail($sformatf("store op for line %h admitted while a snoop waits", st_op.line));
         if (st_open.exists(entry)) fail($sformatf("second op of entry %0d admitted", entry));
         st_open[entry] = st_op.line;
+        st_waiting.delete(entry);
+        perm_woken.delete(entry);
+        st_op_shown = 1'b0;
         void'(st_op_queue.pop_front());
         if (verbose) $display("%0d store op entry %0d line %h", cyc, entry, st_op.line);
       end
 
-      // permission miss, before the result it decides
-      if (perm_valid) begin
+      // permission miss, before the result it decides; an install's Upgrade
+      // for its target is checked with the install
+      if (perm_valid && !inst_done) begin
         automatic int unsigned             entry = perm_req.tgt.id;
         automatic logic        [LineW-1:0] line = perm_req.line;
         automatic bit                      held = line_state(line) inside {MoesiS, MoesiO};
@@ -905,8 +1013,43 @@ module gl_coh_tb;
         end
       end
 
+      // install grant of a waiting entry
+      if (st_res_valid && st_res.install) begin
+        automatic int unsigned entry = st_res.entry;
+        automatic gl_perm_tgt_t perm = done_perm();
+        automatic line_t line = done_line();
+        automatic int free_slot = -1;
+        if (verbose) $display("%0d install grant entry %0d way %0d", cyc, entry, st_res.way);
+        if (!inst_done || !inst_done_taken || !perm.valid || perm.amo || perm.entry != st_res.entry)
+          fail($sformatf("install StGrant for entry %0d outside the install of its line", entry));
+        else if (st_res.kind != StGrant) fail($sformatf("install result %s", st_res.kind.name()));
+        else if (!st_waiting.exists(entry))
+          fail($sformatf("install grant for entry %0d, which does not wait", entry));
+        else if (!state_wr || state_wr_state != MoesiM || state_wr_way != st_res.way
+                 || tag_mem[line[SetW-1:0]][st_res.way] != line[LineW-1:SetW])
+          fail($sformatf("install grant of %h in way %0d without M written there", line, st_res.way
+               ));
+        else begin
+          st_waiting.delete(entry);
+          st_result[entry] = StGrant;
+          st_result_way[entry] = st_res.way;
+          inst_st_grants++;
+          grant_cycle[line] = cyc;
+          for (int s = NumStLocks - 1; s >= 0; s--) if (!sb_busy[s]) free_slot = s;
+          if (free_slot < 0) fail("install StGrant with both store lock slots in use");
+          else begin
+            sb_lock_valid[free_slot] <= 1'b1;
+            sb_lock_line[free_slot]  <= line;
+            sb_lock_way[free_slot]   <= st_res.way;
+            sb_release[free_slot] = cyc + st_lock_cycles;
+            sb_busy[free_slot] = 1;
+          end
+          ref_state[line] = MoesiM;
+        end
+      end
+
       // result
-      if (st_res_valid) begin
+      if (st_res_valid && !st_res.install) begin
         automatic int unsigned entry = st_res.entry;
         if (verbose)
           $display(
@@ -961,7 +1104,10 @@ module gl_coh_tb;
               end
               if (ref_loc.exists(line) && ref_loc[line] == LocCache) ref_state[line] = MoesiM;
             end
-            StWait:  st_waits++;
+            StWait: begin
+              st_waits++;
+              st_waiting[entry] = 1;
+            end
             default: st_retries++;
           endcase
         end

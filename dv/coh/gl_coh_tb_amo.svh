@@ -24,6 +24,8 @@ int                                      amo_last_set;  // set of the latest res
 bit                                      amo_wb_open;  // AmoResWb given, done pulse due
 line_t                                   amo_wb_line;
 bit                                      amo_wb_req_seen;
+bit                                      amo_waiting;  // AmoResWait seen, no op sent since
+gl_amo_op_t                              amo_wait_op;
 int unsigned                             amo_wb_done_seen;
 
 assign amo_op_valid = rst_n && amo_queue.size() != 0 && !amo_open;
@@ -119,6 +121,7 @@ always @(posedge clk) begin
         end
         data_mem[{SetW'(set), amo_lock_way[0]}][word*WordW+:WordW] = value;
         if (ref_data.exists(line)) ref_data[line][word*WordW+:WordW] = value;
+        landed_cycle[line] = cyc;
       end
       amo_lock_valid[0] <= 1'b0;
     end
@@ -132,13 +135,16 @@ always @(posedge clk) begin
         fail($sformatf("atomic op on line %h admitted while a snoop waits", amo_op.line));
       amo_cur = amo_op;
       amo_open = 1;
+      amo_waiting = 0;
+      amo_woken = 0;
       amo_blocked = amo_blocked_now(amo_op);
       void'(amo_queue.pop_front());
       if (verbose) $display("%0d amo op %s line %h way %0d", cyc, amo_op.kind.name(), amo_op.line,
                             amo_op.way);
     end
 
-    if (amo_res_valid) amo_result();
+    if (amo_res_valid && amo_res.install) amo_install_grant();
+    else if (amo_res_valid) amo_result();
 
     // the writeback of the latest AmoResWb has ended
     if (amo_wb_done) begin
@@ -213,6 +219,8 @@ task automatic amo_result();
     end
     AmoResWait: begin
       if (!perm) fail($sformatf("AmoResWait for line %h with no permission miss", line));
+      amo_waiting = 1;
+      amo_wait_op = op;
     end
     AmoResRetry: begin
       if (!perm && !amo_blocked)
@@ -233,6 +241,43 @@ task automatic amo_result();
     end
     default: fail($sformatf("atomic result kind %0d", kind));
   endcase
+endtask
+
+// The install of the line the atomic waits on grants it: the line is
+// written M for a writing op, or keeps its granted E or M, and locked.
+task automatic amo_install_grant();
+  gl_amo_op_t   op = amo_wait_op;
+  line_t        line = op.line;
+  gl_perm_tgt_t perm = done_perm();
+  if (verbose) $display("%0d amo install grant way %0d", cyc, amo_res.way);
+  if (!inst_done || !inst_done_taken || !perm.valid || !perm.amo || done_line() != line) begin
+    fail($sformatf("install AmoResGrant outside the install of line %h", line));
+    return;
+  end
+  if (!amo_waiting) begin
+    fail("install AmoResGrant while the atomic unit does not wait");
+    return;
+  end
+  if (amo_res.kind != AmoResGrant) begin
+    fail($sformatf("install atomic result %s", amo_res.kind.name()));
+    return;
+  end
+  if (!state_wr || state_wr_way != amo_res.way || tag_mem[line[SetW-1:0]][amo_res.way]
+      != line[LineW-1:SetW] || !(state_wr_state inside {MoesiE, MoesiM})
+      || (op.write && state_wr_state != MoesiM)) begin
+    fail($sformatf("install AmoResGrant of %h in way %0d, %s written there", line, amo_res.way,
+                   state_wr_state.name()));
+    return;
+  end
+  amo_waiting = 0;
+  inst_amo_grants++;
+  grant_cycle[line] = cyc;
+  if (op.write) ref_state[line] = MoesiM;
+  amo_lock_valid[0] <= 1'b1;
+  amo_lock_line[0]  <= line;
+  amo_lock_way[0]   <= amo_res.way;
+  amo_lock_end[0] = cyc + (op.write ? amo_lock_cycles : 2);
+  amo_lock_write = op.write;
 endtask
 
 // one op and its result

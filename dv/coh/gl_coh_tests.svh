@@ -1165,6 +1165,213 @@ task automatic test_amo_sc_snoop();
   lr_hold_cycles = 0;
 endtask
 
+// ------------------------------------------------------------------------
+// INSTALL GRANT
+
+typedef enum {
+  PermStore,
+  PermRead,  // LR
+  PermWrite  // SC or AMO
+} perm_kind_e;
+
+typedef enum {
+  InstE,
+  InstM,
+  InstS,
+  InstComp
+} inst_case_e;
+
+// A store or atomic waits on a fill or an upgrade, and a snoop on its line
+// arrives offset cycles after the fill is offered or the Comp is taken. The
+// install grants the target unless the snoop changed the fill first, and a
+// granted target writes before the snoop is answered.
+task automatic install_case(perm_kind_e kind, inst_case_e inst, int unsigned offset,
+                            gl_snp_op_e op, logic [LineW-1:0] line, output bit granted);
+  int unsigned      entry = 5;
+  int unsigned      index = 3;
+  int unsigned      id;
+  int unsigned      waited = 0;
+  gl_perm_tgt_t     perm;
+  gl_moesi_e        grant;
+  gl_moesi_e        held_state;
+  gl_moesi_e        want_state;
+  bit               want_data;
+  bit               write = kind != PermRead;
+  bit               handed;
+  bit               woken;
+  gl_amo_res_kind_e amo_kind;
+  string            what;
+  what = $sformatf("%s on %s, %s at offset %0d", kind.name(), inst.name(), op.name(), offset);
+  granted = 0;
+  grant = inst == InstE ? MoesiE : inst == InstS ? MoesiS : MoesiM;
+
+  // the line in S for an upgrade, absent for a fill
+  if (inst == InstComp) begin
+    fill(line, MoesiS);
+    settle();
+  end
+
+  inst_taken_cycle.delete(line);
+  inst_done_cycle.delete(line);
+  fb_snoop_cycle.delete(line);
+
+  // the store or atomic waits on the miss
+  perm.valid = 1'b1;
+  perm.amo   = kind != PermStore;
+  perm.entry = kind == PermStore ? StBufW'(entry) : '0;
+  if (kind == PermStore) begin
+    expect_store(what, line, entry, StWait, inst == InstComp);
+  end else begin
+    amo_do(AmoOpUnique, line, amo_kind, write);
+    if (amo_kind != AmoResWait) fail($sformatf("%s: %s, expected AmoResWait", what, amo_kind.name()));
+  end
+  step(2);
+
+  // the install and the snoop
+  if (inst == InstComp) begin
+    open_upgrade(index, line);
+    comp(index, perm);
+    while (!inst_taken_cycle.exists(line) && waited < 200) begin
+      step();
+      waited++;
+    end
+  end else begin
+    fill(line, grant, perm);
+  end
+  step(offset);
+  race_snoop(line, op, id);
+  waited = 0;
+  while ((race_open.exists(id) || !inst_done_cycle.exists(line)) && waited < 500) begin
+    step();
+    waited++;
+  end
+  settle();
+  if (!race_state.exists(id) || !inst_done_cycle.exists(line)) begin
+    fail($sformatf("%s: SnpResp or install missing", what));
+    race_ids.delete(id);
+    return;
+  end
+
+  // which went first, and the answer it implies
+  granted = grant_cycle.exists(line);
+  held_state = grant;
+  if (granted) begin
+    if (inst == InstS) fail($sformatf("%s: a line installed in S granted its target", what));
+    if (write) held_state = MoesiM;
+    if (rsp_cycle[id] <= grant_cycle[line])
+      fail($sformatf("%s: SnpResp in cycle %0d, not after the grant in %0d", what, rsp_cycle[id],
+                     grant_cycle[line]));
+    if (write && (!landed_cycle.exists(line) || rsp_cycle[id] <= landed_cycle[line]))
+      fail($sformatf("%s: SnpResp before the granted write landed", what));
+  end else begin
+    // the snoop changed the fill first, or the fill was shared: the target
+    // was handed to an Upgrade, or woken where the line was left I
+    if (inst == InstComp) fail($sformatf("%s: the upgrade did not grant its target", what));
+    if (inst != InstS && (!fb_snoop_cycle.exists(line)
+                          || fb_snoop_cycle[line] >= inst_done_cycle[line]))
+      fail($sformatf("%s: no grant, but no snoop changed the fill buffer line first", what));
+    handed = handed_over.exists(line);
+    woken  = kind == PermStore ? perm_woken.exists(entry) : amo_woken;
+    if (handed == woken)
+      fail($sformatf("%s: target handed over %0d and woken %0d", what, handed, woken));
+  end
+  want_state = tb_snoop_state(held_state, op);
+  want_data  = tb_snoop_data(held_state, op);
+  if (race_state[id] != want_state || race_flag[id] != want_data) begin
+    fail($sformatf("%s, granted %0d: SnpResp %s data %0d, expected %s data %0d", what, granted,
+                   race_state[id].name(), race_flag[id], want_state.name(), want_data));
+  end else if (want_data && (!race_data.exists(id) || race_data[id] != ref_data[line])) begin
+    fail($sformatf("%s, granted %0d: SnpData is not the latest line", what, granted));
+  end
+  if (want_state == MoesiI) leave_line(line);
+  else ref_state[line] = want_state;
+  race_ids.delete(id);
+  if (inst == InstComp) mshr_valid[index] = 1'b0;
+
+  // The Upgrade that took the target is answered: Comp while the line is
+  // still shared, or, once a snoop took the line, CompData for the converted
+  // request. Its install grants the target.
+  if (handed) begin
+    if (want_state == MoesiI) begin
+      fill(line, MoesiM, perm);
+    end else begin
+      open_upgrade(index, line);
+      comp(index, perm);
+    end
+    settle();
+    if (!grant_cycle.exists(line))
+      fail($sformatf("%s: the Upgrade that took the target did not grant it", what));
+    mshr_valid[index] = 1'b0;
+  end
+endtask
+
+task automatic test_install_grant();
+  perm_kind_e  kinds[3] = '{PermStore, PermRead, PermWrite};
+  inst_case_e  insts[4] = '{InstE, InstM, InstS, InstComp};
+  int unsigned tag = 3000;
+  int unsigned first[2] = '{0, 0};  // fills E or M: snoop first, install first
+  int unsigned start_st = inst_st_grants;
+  int unsigned start_amo = inst_amo_grants;
+  foreach (kinds[k]) begin
+    foreach (insts[i]) begin
+      for (int unsigned offset = 0; offset <= 14; offset++) begin
+        gl_snp_op_e op = offset % 2 ? SnpShared : SnpUnique;
+        bit granted;
+        install_case(kinds[k], insts[i], offset, op, make_line(50 + offset % 8, tag++), granted);
+        if (insts[i] inside {InstE, InstM}) first[granted]++;
+      end
+    end
+  end
+  if (first[0] == 0 || first[1] == 0)
+    fail($sformatf("fill orders not both seen: snoop first %0d, install first %0d", first[0],
+                   first[1]));
+  if (inst_st_grants == start_st || inst_amo_grants == start_amo)
+    fail("no install grant of a store or of the atomic unit");
+  $display("install_grant: %0d store and %0d atomic install grants, %0d wakes, snoop first %0d",
+           inst_st_grants - start_st, inst_amo_grants - start_amo, inst_wakes, first[0]);
+endtask
+
+// With both store lock slots held by granted stores, a second pass that
+// grants a store entry waits at T0. It is admitted once a slot is free, and
+// its grant then finds that slot.
+task automatic test_install_room();
+  logic [LineW-1:0] held[2];
+  logic [LineW-1:0] line = make_line(60, 3200);
+  gl_perm_tgt_t     perm;
+  longint unsigned  freed;
+  held[0] = make_line(61, 3201);
+  held[1] = make_line(62, 3202);
+  fill(held[0], MoesiE);
+  fill(held[1], MoesiE);
+  settle();
+
+  // both slots locked for a long write, then the entry waits on its miss
+  st_lock_cycles = 80;
+  store_op(held[0], 6);
+  store_op(held[1], 7);
+  step(8);
+  if (!sb_busy[0] || !sb_busy[1]) fail("the two store ops did not take both lock slots");
+  expect_store("the install's own line", line, 5, StWait, 0);
+  if (st_inst_room) fail("st_inst_room_i high with both slots locked");
+  perm.valid = 1'b1;
+  perm.amo   = 1'b0;
+  perm.entry = StBufW'(5);
+  fill(line, MoesiE, perm);
+  step(40);
+  if (inst_done_cycle.exists(line)) fail("install granted a store entry with no free lock slot");
+  if (grant_cycle.exists(line)) fail("install grant while both lock slots were held");
+
+  // the first slot frees, and the grant follows
+  while (sb_busy[0] && sb_busy[1]) step();
+  freed = cyc;
+  st_lock_cycles = 3;
+  while (!inst_done_cycle.exists(line) && cyc < freed + 100) step();
+  settle(8000);
+  if (!grant_cycle.exists(line)) fail("install did not grant the waiting store once a slot freed");
+  else if (grant_cycle[line] < freed) fail("install grant before a lock slot freed");
+  else $display("install_room: grant %0d cycles after a slot freed", grant_cycle[line] - freed);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "snoop_table": test_snoop_table();
@@ -1196,6 +1403,8 @@ task automatic run_test(string name);
     "amo_clean_pinned": test_amo_clean_pinned();
     "amo_walk": test_amo_walk();
     "amo_sc_snoop": test_amo_sc_snoop();
+    "install_grant": test_install_grant();
+    "install_room": test_install_room();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask

@@ -270,6 +270,32 @@ package gl_st_buf_tb_pkg;
       endcase
     endfunction
 
+    // the install of the entry's miss grants it in place of the wake
+    function void install_grant(longint n, int entry, int unsigned way);
+      st_seg seg;
+      if (!by_entry.exists(entry) || by_entry[entry].state != SegWaiting) begin
+        error(n, $sformatf("install grant for entry %0d that does not wait", entry));
+        return;
+      end
+      seg = by_entry[entry];
+      seg.result_at = n;
+      seg.state = SegGranted;
+      seg.granted_at = n;
+      seg.way = way;
+    endfunction
+
+    function int unsigned asked_count();
+      int unsigned count = 0;
+      foreach (segs[i]) if (segs[i].state == SegAsked) count++;
+      return count;
+    endfunction
+
+    function int unsigned waiting_count();
+      int unsigned count = 0;
+      foreach (segs[i]) if (segs[i].state == SegWaiting) count++;
+      return count;
+    endfunction
+
     function void wake(longint n, int entry);
       if (!by_entry.exists(entry) || by_entry[entry].state != SegWaiting) begin
         error(n, $sformatf("testbench: wake for entry %0d that does not wait", entry));

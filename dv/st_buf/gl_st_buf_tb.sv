@@ -35,6 +35,7 @@ module gl_st_buf_tb;
   gl_st_res_t                             res;
   logic       [     NumSt-1:0]            wake;
   logic       [     NumSt-1:0]            wake_err;
+  logic                                   inst_room;
   logic       [NumStLocks-1:0]            lock_valid;
   logic       [NumStLocks-1:0][LineW-1:0] lock_line;
   logic       [NumStLocks-1:0][ WayW-1:0] lock_way;
@@ -71,6 +72,7 @@ module gl_st_buf_tb;
     .res_i               (res),
     .wake_i              (wake),
     .wake_err_i          (wake_err),
+    .inst_room_o         (inst_room),
     .lock_valid_o        (lock_valid),
     .lock_line_o         (lock_line),
     .lock_way_o          (lock_way),
@@ -132,6 +134,7 @@ module gl_st_buf_tb;
   int unsigned res_extra;  // extra result delay, 0 to this many cycles
   int unsigned wake_max;  // wake delay after StWait, 1 to this many cycles
   int unsigned wake_err_pct;
+  int unsigned install_pct;  // StWait answered by an install grant instead of a wake
   int unsigned bank_gnt_pct;
   int unsigned hold_pct;  // chance per cycle of toggling hold_i
   int unsigned word_span;  // words of a line that random stores use
@@ -213,9 +216,13 @@ module gl_st_buf_tb;
     logic [LineW-1:0] line;
   } wake_item_t;
 
-  pipe_res_t  res_queue    [$];
-  wake_item_t wake_list    [$];
-  longint     last_res_due;
+  pipe_res_t res_queue[$];
+  wake_item_t wake_list[$];
+  wake_item_t inst_list[$];  // entries that the install of their miss grants
+  longint last_res_due;
+  longint inst_due;  // an admitted install grant is sent in this cycle, -1 for none
+  bit inst_sending;
+  int unsigned inst_grants;
 
   // cycle of the racing store against its grant: one before, with it, or one after
   function automatic int race_offset();
@@ -266,14 +273,26 @@ module gl_st_buf_tb;
     end
 
     // state pipe results
-    op_stop   = op_hold || pct() < op_stop_pct;
+    op_stop = op_hold || pct() < op_stop_pct;
     res_valid = res_queue.size() != 0 && res_queue[0].due <= cyc;
+    inst_sending = 0;
     if (res_queue.size() != 0) begin
-      res.kind  = res_queue[0].kind;
-      res.entry = StBufW'(res_queue[0].entry);
-      res.way   = WayW'(res_queue[0].way);
+      res.kind    = res_queue[0].kind;
+      res.entry   = StBufW'(res_queue[0].entry);
+      res.way     = WayW'(res_queue[0].way);
+      res.install = 1'b0;
     end else begin
       res = gl_st_res_t'($urandom);
+    end
+    // The install grant of the state pipe's T2 never meets an op result there.
+    // Here it goes when no result is due.
+    if (!res_valid && inst_due >= 0 && inst_due <= cyc) begin
+      res_valid    = 1'b1;
+      res.kind     = StGrant;
+      res.entry    = StBufW'(inst_list[0].entry);
+      res.way      = WayW'(way_of.exists(inst_list[0].line) ? way_of[inst_list[0].line] : 0);
+      res.install  = 1'b1;
+      inst_sending = 1;
     end
 
     // MSHR wakes, one error wake a cycle and none on a line whose store is presented
@@ -320,6 +339,8 @@ module gl_st_buf_tb;
   exp_lost_t   exp_lost                                                             [$];
   bit          hold_prev;
   bit          op_waiting;  // op presented and stopped in the cycle before
+  int unsigned used_prev;  // lock slots in use in the cycle before
+  int unsigned waiting_prev;  // entries waiting on an MSHR in the cycle before
   gl_st_op_t   op_prev;
   int unsigned full_prev;  // occupancy bounds of the cycle before
   int unsigned full_high_prev;
@@ -346,9 +367,13 @@ module gl_st_buf_tb;
     model.reset(cyc);
     res_queue.delete();
     wake_list.delete();
+    inst_list.delete();
+    inst_due = -1;
     exp_mis.delete();
     exp_lost.delete();
     op_waiting = 0;
+    used_prev = 0;
+    waiting_prev = 0;
     full_prev = 0;
     full_high_prev = 0;
     read_refused_prev = 0;
@@ -408,8 +433,30 @@ module gl_st_buf_tb;
       if (op_waiting && (!op_valid || op != op_prev))
         fail_at("op withdrawn or changed while stopped");
 
+      // slots in use: the op register, ops in the state pipe, granted entries
+      begin
+        automatic int unsigned used = op_valid + model.asked_count() + model.granted_count();
+        if (inst_room != (used < NumStLocks))
+          fail_at($sformatf("inst_room_o %0d with %0d lock slots in use", inst_room, used));
+        if (op_valid && !op_waiting && waiting_prev != 0 && used_prev != 0)
+          fail_at($sformatf("op loaded with an entry waiting and %0d slots in use", used_prev));
+        used_prev = used;
+        waiting_prev = model.waiting_count();
+      end
+
+      // install grants, admitted like a pass at T0 while a slot is free
+      // The state pipe admits the next one only after the T2 of the last.
+      if (res_valid && res.install) begin
+        automatic wake_item_t item = inst_list.pop_front();
+        model.install_grant(n, item.entry, res.way);
+        inst_grants++;
+        grants++;
+        inst_due = -1;
+      end else if (inst_due < 0 && inst_list.size() != 0 && inst_list[0].due <= n && inst_room)
+        inst_due = n + 2;
+
       // results from the state pipe
-      if (res_valid) begin
+      if (res_valid && !res.install) begin
         automatic pipe_res_t item = res_queue.pop_front();
         model.result(n, item.entry, item.kind, item.way);
         if (item.kind == StGrant) grants++;
@@ -419,7 +466,8 @@ module gl_st_buf_tb;
           wake_item.due   = n + 1 + $urandom % wake_max;
           wake_item.err   = pct() < wake_err_pct;
           wake_item.line  = item.line;
-          wake_list.push_back(wake_item);
+          if (!wake_item.err && pct() < install_pct) inst_list.push_back(wake_item);
+          else wake_list.push_back(wake_item);
         end
       end
 
@@ -503,7 +551,14 @@ module gl_st_buf_tb;
         if (st_take) $display("%0d store %h mask %h data %h", n, st.wpa, st.mask, st.data);
         if (op_take) $display("%0d op entry %0d line %h", n, op.entry, op.line);
         if (res_valid)
-          $display("%0d result %s entry %0d way %0d", n, res.kind.name(), res.entry, res.way);
+          $display(
+              "%0d result %s entry %0d way %0d install %0d",
+              n,
+              res.kind.name(),
+              res.entry,
+              res.way,
+              res.install
+          );
         if (bank_gnt)
           $display(
               "%0d bank %s row %h sel %b", n, bank_write ? "write" : "read", bank_row, bank_sel
@@ -661,6 +716,9 @@ module gl_st_buf_tb;
     res_extra = 3;
     wake_max = 40;
     wake_err_pct = 0;
+    install_pct = 0;
+    inst_due = -1;
+    inst_grants = 0;
     bank_gnt_pct = 70;
     hold_pct = 0;
     word_span = 8;

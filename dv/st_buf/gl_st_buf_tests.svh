@@ -216,6 +216,21 @@ task automatic test_locks();
   require(both_locks_cycles != 0, "both lock slots in use");
 endtask
 
+// Half the permission misses are granted by their install instead of woken,
+// with stores to the waiting lines arriving meanwhile. Ops still load, one at
+// a time while an entry waits, and every install grant finds a free slot.
+task automatic test_install_grant();
+  store_source = 1;
+  st_pct = 40;
+  wait_weight = 5;
+  install_pct = 60;
+  race_pct = 10;
+  wake_max = 20;
+  step(15000);
+  require(inst_grants > 200, "install grants");
+  $display("install_grant: %0d install grants of %0d grants", inst_grants, grants);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "directed": test_directed();
@@ -229,6 +244,7 @@ task automatic run_test(string name);
     "reset_landing": test_reset_landing();
     "hold": test_hold();
     "locks": test_locks();
+    "install_grant": test_install_grant();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
