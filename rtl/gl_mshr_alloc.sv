@@ -148,12 +148,12 @@ module gl_mshr_alloc
       fb_count = '0;
       for (int unsigned f = 0; f < NumFb; f++) begin
         logic match;
-        match          = fb_valid_i[f] && fb_line_i[f] == req_line_i[r]
-                         && !(r == NumReq - 1 && perm_skip_fb_i[f]);
-        hit_fb[r] = hit_fb[r] | match;
+        match          = fb_valid_i[f] && fb_line_i[f] == req_line_i[r];
+        match          = match && !(r == NumReq - 1 && perm_skip_fb_i[f]);
+        hit_fb[r]      = hit_fb[r] | match;
         hit_fb_open[r] = hit_fb_open[r] | (match & fb_open_i[f]);
-        fb_index = fb_index | ({IdxW{match}} & IdxW'(f));
-        fb_count = fb_count | ({CntW{match}} & fb_count_i[f]);
+        fb_index       = fb_index | ({IdxW{match}} & IdxW'(f));
+        fb_count       = fb_count | ({CntW{match}} & fb_count_i[f]);
       end
       if (hit_fb_open[r]) begin
         hit_index[r] = fb_index;
