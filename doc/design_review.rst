@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below comes with the case that fails,
 and the plan was changed to fix it. Findings R15 to R20 come from a second
-review of the plan. The last column names the test or model run that covers
+review of the plan, and R21 to R24 from the review of the install grant
+(chapter "State pipe", section "Install grant"). The last column names the test or model run that covers
 the case, and "not yet covered" means that none does yet. A model run covers a
 finding when the model checks its rule. Where a switch is named, the model
 with that rule switched off finds the failing case (see the chapters "Fabric
@@ -229,3 +230,40 @@ unit tests.
      - After reset the link request stays low until the acknowledge has been
        sampled low.
      - ``top_*_link_reset``, ``top_*_reset_busy_short``, ``fab_reset_seed1``.
+   * - R21
+     - A store or atomic woken by the install of its Upgrade or ReadUnique
+       asks the state pipe again, and a snoop of a peer's ReadUnique takes the
+       line before the store's T1. Under contention this repeats without end.
+     - high
+     - The install grants the waiting store entry or atomic in the same pass
+       and locks the line. A fill with such a target sends its CompAck only
+       after the install, so the home snoops the line only after the lock is
+       shown. One store lock slot is kept for the grant while an entry waits.
+     - Unit tests ``coh_install_grant`` (a snoop on each of 15 cycles around
+       the install, for stores, LR and writing atomics) and
+       ``st_buf_install_grant``. ``top_*_lr_sc_contend``.
+   * - R22
+     - A CompData with the error flag for a fill with a store target installs
+       nothing, so a CompAck held until the install never leaves, and the
+       home keeps the line busy for good.
+     - high
+     - Only a fill without the error flag holds its CompAck.
+     - not yet covered
+   * - R23
+     - A woken store joins a new ReadShared of a load each time it asks,
+       because a peer keeps invalidating the line, and it is never granted.
+     - high
+     - A second pass that installs S or O for a line with a waiting store or
+       atomic sends that target's Upgrade in the same pass. The MSHRs leave
+       the installing line out of the compare in that cycle.
+     - Unit test ``coh_install_grant`` (fills in S, and fills a snoop left
+       in S or O before the install, then the Upgrade's own grant).
+   * - R24
+     - A registered room signal lets a second install grant be admitted in
+       the cycle after the first one's T2, before its slot is counted, and
+       three grants then need the two store lock slots.
+     - medium
+     - ``st_inst_room_i`` is decoded from the store buffer's registers in the
+       same cycle, and the T0 guard covers the pass up to its T2.
+     - Unit tests ``coh_install_room`` and ``st_buf_install_grant``, which
+       compares ``inst_room_o`` with the model in every cycle.

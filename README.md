@@ -57,7 +57,9 @@ physical address and one clock and reset. The configuration is the struct
 - Committed stores coalesce in 16 (8) one-line entries of `gl_st_buf`, which
   forwards their bytes to loads. An entry asks the state pipe for write
   permission, which grants a line in E or M and locks it, or sends an Upgrade
-  or ReadUnique through the MSHRs. The granted entry is merged into the line
+  or ReadUnique through the MSHRs. The install of that miss then grants the
+  entry in the same state pipe pass, so a snoop cannot take the line between
+  the install and the write. The granted entry is merged into the line
   by a read-modify-write through a line-wide store port of the data banks.
 - The state pipe in `gl_coh` is the only writer of tags and line state. It
   takes snoops, installs, upgrades, store permission and the atomic unit's
