@@ -159,8 +159,9 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
 
 * A permission miss on a line that already has an MSHR, a queued miss or an
   open fill buffer line joins it as a target, whatever that miss asked for. A
-  store that joins a ReadShared is woken after S or E has been installed, and
-  it then asks again for an Upgrade or a grant.
+  store that joins a ReadShared is granted by its install when the line
+  comes in E, and is otherwise handed to an Upgrade in the same pass (chapter
+  "State pipe", section "Install grant").
 * A load never joins an Upgrade. It gets RETRY until the upgrade is converted.
 * A permission miss that needs an Upgrade takes only an MSHR and never waits
   in the pending-miss queue, so the victim choice and the snoop conversion of
