@@ -197,9 +197,10 @@ Wakes are one-cycle pulses, registered in the MSHRs.
   (``gl_perm_tgt_t``). A fill buffer line whose targets include a store or
   the atomic unit at its last beat sends its CompAck only after
   ``inst_done_i``, unless the CompData carried the error flag.
-* A permission miss in the cycle of ``inst_done_i`` for a fill buffer line
-  is not compared with that line, which frees in the next cycle. It is the
-  Upgrade that the state pipe sends for the line's target.
+* A permission miss marked ``perm_handover_i`` is the Upgrade that the state
+  pipe sends for the target of the fill it installs. It is not compared with
+  the fill buffer line of the ``inst_done_i`` in that cycle, which frees in
+  the next cycle.
 * ``st_wake_err_o[entry]`` and ``amo_wake_err_o`` pulse instead when the
   CompData carried the error flag, two cycles after its last beat. Nothing is
   installed for that line.

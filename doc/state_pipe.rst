@@ -410,9 +410,9 @@ T2, and in the T2 cycle itself any operation on the set in T1 goes back to
 T0. The state pipe keeps the ``write`` bit of the atomic op that got
 AmoResWait, since the MSHR target does not carry it.
 
-The Upgrade of a second pass is compared by the MSHRs like any permission
-miss, except that the fill buffer line of the pass itself is left out of the
-compare in that cycle. That line frees in the next cycle and would otherwise
+The Upgrade of a second pass is marked with ``perm_handover_o``. The MSHRs
+compare it like any permission miss, except that the fill buffer line of the
+pass itself is left out of the compare in that cycle. That line frees in the next cycle and would otherwise
 refuse the miss (a fill buffer line that has all its beats takes no new
 target). The Upgrade is sent on REQ while the fill's CompAck may still wait,
 and the home takes it once the read has its CompAck (H3 in the chapter
@@ -819,8 +819,8 @@ Rules for the neighbouring units
   line that is being installed. With ``inst_done_taken_i`` it sends no wake
   to that target. A fill buffer line that holds a store or atomic target at
   its last beat, and has no error flag, holds its CompAck until
-  ``inst_done_i``. A permission miss in the cycle of ``inst_done_i`` for a
-  fill buffer line is not compared with that line.
+  ``inst_done_i``. A permission miss marked ``perm_handover_i`` is not
+  compared with the fill buffer line of the ``inst_done_i`` in that cycle.
 * The lock owners (store buffer and atomic unit) present every locked line
   and every line held by an LR window on ``lock_valid_i``, ``lock_line_i``
   and ``lock_way_i``, and open no new lock or window while ``snp_wait_o`` is

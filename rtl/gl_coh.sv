@@ -45,6 +45,7 @@ module gl_coh
   output gl_inst_kind_e             inst_done_kind_o,
   output logic          [MshrW-1:0] inst_done_index_o,
   output logic                      inst_done_taken_o,  // its store or atomic needs no wake
+  input  gl_perm_tgt_t  [NumFb-1:0] fb_perm_i,
 
   // STORE PERMISSION
   input  logic         st_op_valid_i,
@@ -52,9 +53,10 @@ module gl_coh
   output logic         st_op_stop_o,
   output logic         st_res_valid_o,
   output gl_st_res_t   st_res_o,
-  input  logic         st_inst_room_i,  // a store lock slot is free for an install grant
+  input  logic         st_inst_room_i,   // a store lock slot is free for an install grant
   output logic         perm_valid_o,
   output gl_miss_req_t perm_req_o,
+  output logic         perm_handover_o,  // the Upgrade of an install for its target
   input  gl_miss_res_e perm_res_i,
 
   // ATOMIC UNIT
@@ -68,15 +70,14 @@ module gl_coh
   output logic        [LineW-1:0] touch_line_o,
 
   // FILL BUFFER VIEW
-  input  logic         [NumFb-1:0]               fb_valid_i,
-  input  logic         [NumFb-1:0][   LineW-1:0] fb_line_i,
-  input  gl_moesi_e    [NumFb-1:0]               fb_state_i,
-  input  logic         [NumFb-1:0][LineBits-1:0] fb_data_i,
-  input  logic         [NumFb-1:0][   UtagW-1:0] fb_utag_i,
-  input  gl_perm_tgt_t [NumFb-1:0]               fb_perm_i,
-  output logic                                   fb_snoop_o,
-  output logic         [MshrW-1:0]               fb_snoop_index_o,
-  output gl_moesi_e                              fb_snoop_state_o,
+  input  logic      [NumFb-1:0]               fb_valid_i,
+  input  logic      [NumFb-1:0][   LineW-1:0] fb_line_i,
+  input  gl_moesi_e [NumFb-1:0]               fb_state_i,
+  input  logic      [NumFb-1:0][LineBits-1:0] fb_data_i,
+  input  logic      [NumFb-1:0][   UtagW-1:0] fb_utag_i,
+  output logic                                fb_snoop_o,
+  output logic      [MshrW-1:0]               fb_snoop_index_o,
+  output gl_moesi_e                           fb_snoop_state_o,
 
   // MSHR VIEW
   input  logic [NumMshr-1:0]            mshr_valid_i,
@@ -159,28 +160,27 @@ module gl_coh
     logic [LineW-1:0]  line;
     gl_snp_op_e        snp;
     logic [SnpIdW-1:0] snp_id;
-    logic [MshrW-1:0]  index;      // fill buffer line, or MSHR of an upgrade
-    logic [WayW-1:0]   way;        // owing way of a read-out
-    logic              in_fb;      // owed data is in the fill buffer line
-    logic [VbW-1:0]    vb;         // reserved victim buffer line
-    logic [OwedW-1:0]  owed;       // reserved or read-out owed slot
-    logic [SdbW-1:0]   sdb;        // reserved snoop data buffer line
-    logic [StBufW-1:0] entry;      // store buffer entry
+    logic [MshrW-1:0]  index;   // fill buffer line, or MSHR of an upgrade
+    logic [WayW-1:0]   way;     // owing way of a read-out
+    logic              in_fb;   // owed data is in the fill buffer line
+    logic [VbW-1:0]    vb;      // reserved victim buffer line
+    logic [OwedW-1:0]  owed;    // reserved or read-out owed slot
+    logic [SdbW-1:0]   sdb;     // reserved snoop data buffer line
+    logic [StBufW-1:0] entry;   // store buffer entry
     gl_amo_op_kind_e   amo;
-    logic              write;      // SC or AMO, or the target of an install writes
-    logic              sc;         // SC of a set reservation
-    logic              grant;      // install with a store or atomic target
-    logic              grant_amo;
+    logic              write;   // SC or AMO
+    logic              sc;      // SC of a set reservation
+    gl_perm_tgt_t      perm;    // store or atomic target of an install
   } op_t;
 
   // T1 decision, registered into T2
   typedef struct packed {
-    logic             drop;        // fill with nothing left to install
+    logic             drop;       // fill with nothing left to install
     logic             hit;
     logic [WayW-1:0]  way;
     gl_moesi_e        old_state;
     gl_moesi_e        new_state;
-    logic             data;        // SnpResp data flag
+    logic             data;       // SnpResp data flag
     logic             to_sdb;
     logic [SdbW-1:0]  sdb;
     logic             owe;
@@ -190,16 +190,16 @@ module gl_coh
     logic [VbW-1:0]   vb;
     logic             convert;
     logic [MshrW-1:0] mshr;
-    gl_st_res_kind_e  st_res;      // store result without a permission miss
-    logic             perm;        // store sends a permission miss
-    logic             upgrade;     // from S or O
-    gl_amo_res_kind_e amo_res;     // atomic result without a permission miss
-    logic             leave;       // CBO or walk sends the line out of its way
-    logic             clean;       // WriteClean, the way is pinned
-    logic             to_m;        // atomic grant on E writes M
-    logic             pin_hit;     // snoop on a pinned line
+    gl_st_res_kind_e  st_res;     // store result without a permission miss
+    logic             perm;       // store sends a permission miss
+    logic             upgrade;    // from S or O
+    gl_amo_res_kind_e amo_res;    // atomic result without a permission miss
+    logic             leave;      // CBO or walk sends the line out of its way
+    logic             clean;      // WriteClean, the way is pinned
+    logic             to_m;       // atomic grant on E writes M
+    logic             pin_hit;    // snoop on a pinned line
     logic [VbW-1:0]   pin;
-    logic             inst_grant;  // install grants its store or atomic target
+    logic             grant;      // install grants its store or atomic target
   } dec_t;
 
   // T0 SIGNALS
@@ -410,24 +410,22 @@ module gl_coh
     if (t0_pass2) perm = fb_perm_i[t0_op_admit.index[FbW-1:0]];
     else if (inst_admit_valid & ~inst_admit_stop & inst_i.kind == InstUpgrade) perm = inst_i.perm;
     if (perm.valid) begin
-      t0_op.grant     = 1'b1;
-      t0_op.grant_amo = perm.amo;
-      t0_op.entry     = perm.entry;
-      t0_op.write     = perm.amo ? amo_wait_write : 1'b1;
+      t0_op.perm  = perm;
+      t0_op.write = perm.amo ? amo_wait_write : 1'b1;
     end
   end
 
-  assign t0_st_grant = t0_take & t0_op.grant & ~t0_op.grant_amo;
+  assign t0_st_grant = t0_take & t0_op.perm.valid & ~t0_op.perm.amo;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       st_grant_busy_q <= 1'b0;
       st_grant_t2_q   <= 1'b0;
     end else begin
-      st_grant_t2_q <= t1_to_t2 & t1_op.grant & ~t1_op.grant_amo;
+      st_grant_t2_q <= t1_to_t2 & t1_op.perm.valid & ~t1_op.perm.amo;
       if (t0_st_grant) begin
         st_grant_busy_q <= 1'b1;
-      end else if (st_grant_t2_q | (pass2_back & t1_op.grant & ~t1_op.grant_amo)) begin
+      end else if (st_grant_t2_q | (pass2_back & t1_op.perm.valid & ~t1_op.perm.amo)) begin
         st_grant_busy_q <= 1'b0;
       end
     end
@@ -540,6 +538,7 @@ module gl_coh
     .st_res_o           (st_res_o),
     .perm_valid_o       (perm_valid_o),
     .perm_req_o         (perm_req_o),
+    .perm_handover_o    (perm_handover_o),
     .amo_res_valid_o    (amo_res_valid_o),
     .amo_res_o          (amo_res_o),
     .touch_valid_o      (touch_valid_o),

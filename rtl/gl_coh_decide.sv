@@ -301,9 +301,9 @@ module gl_coh_decide
         t1_retry      = fb_owes_i[t1_fb];
         dec.way       = fb_way_i[t1_fb];
         dec.new_state = fb_state_i[t1_fb];
-        if (t1_q.grant) begin
+        if (t1_q.perm.valid) begin
           if (fb_state_i[t1_fb] == MoesiE || fb_state_i[t1_fb] == MoesiM) begin
-            dec.inst_grant = 1'b1;
+            dec.grant = 1'b1;
             if (t1_q.write) dec.new_state = MoesiM;
           end else if (fb_state_i[t1_fb] != MoesiI) begin
             dec.perm    = 1'b1;
@@ -313,9 +313,9 @@ module gl_coh_decide
       end
 
       OpUpgrade: begin
-        dec.old_state  = hit_state;
-        dec.new_state  = MoesiM;
-        dec.inst_grant = t1_q.grant & hit;
+        dec.old_state = hit_state;
+        dec.new_state = MoesiM;
+        dec.grant     = t1_q.perm.valid & hit;
       end
 
       OpOwed: begin

@@ -78,6 +78,7 @@ module gl_coh_write
   output gl_st_res_t   st_res_o,
   output logic         perm_valid_o,
   output gl_miss_req_t perm_req_o,
+  output logic         perm_handover_o, // the Upgrade of an install for its target
 
   // ATOMIC UNIT
   output logic                    amo_res_valid_o,
@@ -182,7 +183,7 @@ module gl_coh_write
   assign leave_dirty = t2_leave & (t2_dec_q.old_state == MoesiM | t2_dec_q.old_state == MoesiO);
   assign t2_clean = t2_amo & t2_dec_q.clean;
   assign victim_valid = t2_fill & t2_dec_q.old_state != MoesiI;
-  assign t2_grant = t2_valid_q & t2_dec_q.inst_grant;
+  assign t2_grant = t2_valid_q & t2_dec_q.grant;
   assign t2_handover = t2_valid_q & t2_q.kind == OpFillDone & t2_dec_q.perm;
   assign victim_dirty = t2_fill & (t2_dec_q.old_state == MoesiM | t2_dec_q.old_state == MoesiO);
 
@@ -228,7 +229,7 @@ module gl_coh_write
 
   // STORE RESULT
   // The MSHRs answer a permission miss in the same cycle.
-  assign st_res_valid_o = t2_store | t2_grant & ~t2_q.grant_amo;
+  assign st_res_valid_o = t2_store | t2_grant & ~t2_q.perm.amo;
   assign perm_valid_o = (t2_store | t2_amo) & t2_dec_q.perm | t2_handover;
 
   always_comb begin
@@ -239,23 +240,25 @@ module gl_coh_write
     if (t2_dec_q.perm) st_res_o.kind = perm_res_i == MissRetry ? StRetry : StWait;
     if (t2_grant) begin
       st_res_o.kind    = StGrant;
+      st_res_o.entry   = t2_q.perm.entry;
       st_res_o.install = 1'b1;
     end
   end
 
   // Stores carry no virtual address, so the micro-tag comes from the PA.
   always_comb begin
-    perm_req_o            = '0;
-    perm_req_o.line       = t2_q.line;
+    perm_req_o = '0;
+    perm_req_o.line = t2_q.line;
     perm_req_o.unique_req = 1'b1;
-    perm_req_o.upgrade    = t2_dec_q.upgrade;
-    perm_req_o.utag       = utag_hash(t2_q.line[SetW+:VpnW]);
-    perm_req_o.tgt.kind   = t2_q.kind == OpAmo | t2_q.grant_amo ? TgtAmo : TgtStore;
-    perm_req_o.tgt.id     = t2_q.kind == OpAmo | t2_q.grant_amo ? '0 : LdIdW'(t2_q.entry);
+    perm_req_o.upgrade = t2_dec_q.upgrade;
+    perm_req_o.utag = utag_hash(t2_q.line[SetW+:VpnW]);
+    perm_req_o.tgt.kind = t2_q.kind == OpAmo | t2_q.perm.amo ? TgtAmo : TgtStore;
+    perm_req_o.tgt.id     = t2_q.kind == OpAmo | t2_q.perm.amo ? '0
+                          : LdIdW'(t2_q.kind == OpFillDone ? t2_q.perm.entry : t2_q.entry);
   end
 
   // ATOMIC RESULT
-  assign amo_res_valid_o = t2_amo | t2_grant & t2_q.grant_amo;
+  assign amo_res_valid_o = t2_amo | t2_grant & t2_q.perm.amo;
 
   always_comb begin
     amo_res_o      = '0;
@@ -291,6 +294,7 @@ module gl_coh_write
                                      | (t2_q.kind == OpFill & t2_dec_q.drop));
   assign inst_done_kind_o = t2_q.kind == OpUpgrade ? InstUpgrade : InstFill;
   assign inst_done_taken_o = t2_grant | t2_handover & perm_res_i != MissRetry;
+  assign perm_handover_o = t2_handover;
   assign inst_done_index_o = t2_q.index;
   assign fill_written_o = t2_valid_q & t2_q.kind == OpFill;
   assign resv_done_o = t2_valid_q & (t2_q.kind == OpFill | t2_q.kind == OpUpgrade) | t2_resv;
@@ -379,7 +383,7 @@ module gl_coh_write
   // an install with a waiting store or atomic grants it whenever its line is writable
   a_install_grants :
   assert property (disable iff (!rst_ni)
-                   t2_valid_q && t2_q.grant
+                   t2_valid_q && t2_q.perm.valid
                    && (t2_q.kind == OpUpgrade && t2_dec_q.hit
                        || t2_q.kind == OpFillDone
                           && (t2_dec_q.new_state == MoesiE || t2_dec_q.new_state == MoesiM))
@@ -388,13 +392,13 @@ module gl_coh_write
   // and hands it to an Upgrade when the line is shared
   a_install_hands_over :
   assert property (disable iff (!rst_ni)
-                   t2_valid_q && t2_q.grant && t2_q.kind == OpFillDone
+                   t2_valid_q && t2_q.perm.valid && t2_q.kind == OpFillDone
                    && (t2_dec_q.new_state == MoesiS || t2_dec_q.new_state == MoesiO)
                    |-> t2_handover && t2_dec_q.upgrade);
 
   a_grant_only_install :
   assert property (disable iff (!rst_ni)
-                   t2_grant |-> t2_q.grant && (t2_q.kind == OpFillDone || t2_q.kind == OpUpgrade));
+                   t2_grant |-> t2_q.perm.valid && (t2_q.kind == OpFillDone || t2_q.kind == OpUpgrade));
 
   a_grant_writes_m :
   assert property (disable iff (!rst_ni)

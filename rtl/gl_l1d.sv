@@ -262,6 +262,7 @@ module gl_l1d
   logic                                                         perm_valid;
   gl_miss_req_t                                                 perm_req;
   gl_miss_res_e                                                 perm_res;
+  logic                                                         perm_handover;
   logic             [  NumStLocks-1:0]                          st_lock_valid;
   logic             [  NumStLocks-1:0][   LineW-1:0]            st_lock_line;
   logic             [  NumStLocks-1:0][    WayW-1:0]            st_lock_way;
@@ -594,6 +595,7 @@ module gl_l1d
     .perm_valid_i       (perm_valid),
     .perm_req_i         (perm_req),
     .perm_res_o         (perm_res),
+    .perm_handover_i    (perm_handover),
     .vb_valid_i         (vb_valid),
     .vb_line_i          (vb_line),
     .ld_kill_valid_i    (ld_kill_valid_i),
@@ -693,6 +695,7 @@ module gl_l1d
     .touch_line_o       (touch_line),
     .perm_valid_o       (perm_valid),
     .perm_req_o         (perm_req),
+    .perm_handover_o    (perm_handover),
     .perm_res_i         (perm_res),
     .inst_done_o        (inst_done),
     .inst_done_kind_o   (inst_done_kind),

@@ -21,6 +21,7 @@ module gl_mshr
   input  logic         perm_valid_i,
   input  gl_miss_req_t perm_req_i,
   output gl_miss_res_e perm_res_o,
+  input  logic         perm_handover_i, // the Upgrade of an install for its own line
 
   // VICTIM BUFFER VIEW
   input logic [NumVb-1:0]            vb_valid_i,
@@ -68,17 +69,17 @@ module gl_mshr
   input  gl_inst_kind_e             inst_done_kind_i,
   input  logic          [MshrW-1:0] inst_done_index_i,
   input  logic                      inst_done_taken_i,
+  output gl_perm_tgt_t  [NumFb-1:0] fb_perm_o,
 
   // FILL BUFFER VIEW
-  output logic         [NumFb-1:0]               fb_valid_o,
-  output logic         [NumFb-1:0][   LineW-1:0] fb_line_o,
-  output gl_moesi_e    [NumFb-1:0]               fb_state_o,
-  output logic         [NumFb-1:0][LineBits-1:0] fb_data_o,
-  output logic         [NumFb-1:0][   UtagW-1:0] fb_utag_o,
-  output gl_perm_tgt_t [NumFb-1:0]               fb_perm_o,
-  input  logic                                   fb_snoop_i,
-  input  logic         [MshrW-1:0]               fb_snoop_index_i,
-  input  gl_moesi_e                              fb_snoop_state_i,
+  output logic      [NumFb-1:0]               fb_valid_o,
+  output logic      [NumFb-1:0][   LineW-1:0] fb_line_o,
+  output gl_moesi_e [NumFb-1:0]               fb_state_o,
+  output logic      [NumFb-1:0][LineBits-1:0] fb_data_o,
+  output logic      [NumFb-1:0][   UtagW-1:0] fb_utag_o,
+  input  logic                                fb_snoop_i,
+  input  logic      [MshrW-1:0]               fb_snoop_index_i,
+  input  gl_moesi_e                           fb_snoop_state_i,
 
   // MSHR VIEW
   output logic [NumMshr-1:0]            mshr_valid_o,
@@ -394,7 +395,7 @@ module gl_mshr
 
   always_comb begin
     perm_skip_fb = '0;
-    if (inst_done_fill) perm_skip_fb[inst_done_index_i[FbIdxW-1:0]] = 1'b1;
+    if (inst_done_fill && perm_handover_i) perm_skip_fb[inst_done_index_i[FbIdxW-1:0]] = 1'b1;
   end
 
   // COMPACK OUT

@@ -58,23 +58,25 @@ module gl_mshr_entry
   input logic [  IdxW-1:0] ack_free_index_i,
 
   // MSHR STATUS
-  output logic         [NumMshr-1:0]               free_o,
-  output logic         [NumMshr-1:0]               busy_o,
-  output logic         [NumMshr-1:0]               open_o,       // still takes targets
-  output logic         [NumMshr-1:0]               upgrade_o,
-  output logic         [NumMshr-1:0]               sending_o,    // waits for REQ
-  output logic         [NumMshr-1:0]               wait_data_o,
-  output logic         [NumMshr-1:0]               wait_comp_o,
-  output logic         [NumMshr-1:0]               granted_o,    // upgrade install not taken
-  output logic         [NumMshr-1:0]               acking_o,     // CompAck not yet sent
-  output logic         [NumMshr-1:0]               has_fb_o,
-  output logic         [NumMshr-1:0][  FbIdxW-1:0] fb_o,
-  output logic         [NumMshr-1:0][NumBeats-1:0] beat_o,
-  output logic         [NumMshr-1:0][   LineW-1:0] line_o,
-  output gl_req_op_e   [NumMshr-1:0]               op_o,
-  output logic         [NumMshr-1:0]               crit_beat_o,
-  output logic         [NumMshr-1:0][    CntW-1:0] count_o,
-  output gl_perm_tgt_t [NumMshr-1:0]               perm_o,       // store or atomic target
+  output logic       [NumMshr-1:0]               free_o,
+  output logic       [NumMshr-1:0]               busy_o,
+  output logic       [NumMshr-1:0]               open_o,       // still takes targets
+  output logic       [NumMshr-1:0]               upgrade_o,
+  output logic       [NumMshr-1:0]               sending_o,    // waits for REQ
+  output logic       [NumMshr-1:0]               wait_data_o,
+  output logic       [NumMshr-1:0]               wait_comp_o,
+  output logic       [NumMshr-1:0]               granted_o,    // upgrade install not taken
+  output logic       [NumMshr-1:0]               acking_o,     // CompAck not yet sent
+  output logic       [NumMshr-1:0]               has_fb_o,
+  output logic       [NumMshr-1:0][  FbIdxW-1:0] fb_o,
+  output logic       [NumMshr-1:0][NumBeats-1:0] beat_o,
+  output logic       [NumMshr-1:0][   LineW-1:0] line_o,
+  output gl_req_op_e [NumMshr-1:0]               op_o,
+  output logic       [NumMshr-1:0]               crit_beat_o,
+  output logic       [NumMshr-1:0][    CntW-1:0] count_o,
+
+  // STORE OR ATOMIC TARGET OF EACH MSHR
+  output gl_perm_tgt_t [NumMshr-1:0] perm_o,
 
   // PENDING-MISS QUEUE STATUS
   output logic [ NumPend-1:0]            pend_valid_o,

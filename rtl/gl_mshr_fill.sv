@@ -67,12 +67,14 @@ module gl_mshr_fill
   output gl_moesi_e [NumFb-1:0]           inst_grant_o, // as received
 
   // FILL BUFFER VIEW
-  output logic         [NumFb-1:0]               fb_valid_o,
-  output logic         [NumFb-1:0][   LineW-1:0] fb_line_o,
-  output gl_moesi_e    [NumFb-1:0]               fb_state_o,
-  output logic         [NumFb-1:0][LineBits-1:0] fb_data_o,
-  output logic         [NumFb-1:0][   UtagW-1:0] fb_utag_o,
-  output gl_perm_tgt_t [NumFb-1:0]               fb_perm_o,
+  output logic      [NumFb-1:0]               fb_valid_o,
+  output logic      [NumFb-1:0][   LineW-1:0] fb_line_o,
+  output gl_moesi_e [NumFb-1:0]               fb_state_o,
+  output logic      [NumFb-1:0][LineBits-1:0] fb_data_o,
+  output logic      [NumFb-1:0][   UtagW-1:0] fb_utag_o,
+
+  // STORE OR ATOMIC TARGET OF EACH LINE
+  output gl_perm_tgt_t [NumFb-1:0] fb_perm_o,
 
   // FILL ANSWERS
   output logic         [NumPipes-1:0] fill_valid_o,

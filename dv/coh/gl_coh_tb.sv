@@ -111,6 +111,7 @@ module gl_coh_tb;
   logic                                              perm_valid;
   gl_miss_req_t                                      perm_req;
   gl_miss_res_e                                      perm_res;
+  logic                                              perm_handover;
   logic             [       NumFb-1:0][   UtagW-1:0] fb_utag;
   gl_perm_tgt_t     [       NumFb-1:0]               fb_perm;
   logic                                              st_inst_room;
@@ -216,6 +217,7 @@ module gl_coh_tb;
     .st_inst_room_i     (st_inst_room),
     .perm_valid_o       (perm_valid),
     .perm_req_o         (perm_req),
+    .perm_handover_o    (perm_handover),
     .perm_res_i         (perm_res),
     .amo_op_valid_i     (amo_op_valid),
     .amo_op_i           (amo_op),
@@ -880,7 +882,7 @@ module gl_coh_tb;
     if (grant && !(perm.amo ? amo_res_valid && amo_res.install : st_res_valid && st_res.install))
       fail($sformatf("install of %h grants, but no install result came", line));
     if (handover) begin
-      if (!perm_valid || !perm_req.upgrade || perm_req.line != line || !perm_req.unique_req
+      if (!perm_valid || !perm_handover || !perm_req.upgrade || perm_req.line != line || !perm_req.unique_req
           || perm_req.tgt.kind != (perm.amo ? TgtAmo : TgtStore)
           || (!perm.amo && perm_req.tgt.id != LdIdW'(perm.entry)))
         fail($sformatf("install of %h in %s did not send its target's Upgrade", line, state.name()
@@ -966,6 +968,7 @@ module gl_coh_tb;
       // permission miss, before the result it decides; an install's Upgrade
       // for its target is checked with the install
       if (perm_valid && !inst_done) begin
+        if (perm_handover) fail("a store or atomic op's permission miss is marked as a hand-over");
         automatic int unsigned             entry = perm_req.tgt.id;
         automatic logic        [LineW-1:0] line = perm_req.line;
         automatic bit                      held = line_state(line) inside {MoesiS, MoesiO};

@@ -109,6 +109,7 @@ module gl_mshr_tb;
     .perm_valid_i       (perm_valid),
     .perm_req_i         (perm_req),
     .perm_res_o         (perm_res),
+    .perm_handover_i    (1'b0),
     .vb_valid_i         (vb_valid),
     .vb_line_i          (vb_line),
     .ld_kill_valid_i    (kill_valid),
