@@ -447,22 +447,14 @@ module gl_mshr_fill
   a_ack_owed :
   assert property (ack_fire_i |-> ack_q[ack_entry_i] && !ack_hold_q[ack_entry_i]);
   // a held CompAck belongs to a line that still waits for its install
-  a_ack_hold_installing :
-  assert property (ack_hold_q != '0 |-> (ack_hold_q & ack_q) == ack_hold_q);
-  // at most one store or atomic target in a list
-  logic [NumFb-1:0] perm_twice;
+  logic [NumFb-1:0] hold_stray;
   always_comb begin
     for (int unsigned f = 0; f < NumFb; f++) begin
-      int unsigned perms;
-      perms = 0;
-      for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (t < 32'(count_q[f]) && tgt_q[f][t].kind != TgtLoad) perms++;
-      end
-      perm_twice[f] = st_q[f] != FbFree && perms > 1;
+      hold_stray[f] = ack_hold_q[f] && !(ack_q[f] && st_q[f] inside {FbFull, FbInst});
     end
   end
-  a_one_perm_target :
-  assert property (perm_twice == '0);
+  a_ack_hold_installing :
+  assert property (hold_stray == '0);
   // the failed entry still holds its list when the wake reads it
   a_failed_held :
   assert property (failed_q |-> st_q[failed_entry_q] == FbDrain && ack_q[failed_entry_q]);

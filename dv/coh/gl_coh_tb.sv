@@ -968,10 +968,10 @@ module gl_coh_tb;
       // permission miss, before the result it decides; an install's Upgrade
       // for its target is checked with the install
       if (perm_valid && !inst_done) begin
-        if (perm_handover) fail("a store or atomic op's permission miss is marked as a hand-over");
         automatic int unsigned             entry = perm_req.tgt.id;
         automatic logic        [LineW-1:0] line = perm_req.line;
         automatic bit                      held = line_state(line) inside {MoesiS, MoesiO};
+        if (perm_handover) fail("a store or atomic op's permission miss is marked as a hand-over");
         if (verbose)
           $display(
               "%0d permission miss entry %0d line %h upgrade %0d",
