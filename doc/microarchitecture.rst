@@ -160,8 +160,9 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
 
 * A permission miss on a line that already has an MSHR, a queued miss or an
   open fill buffer line joins it as a target, whatever that miss asked for. A
-  store that joins a ReadShared is woken after S or E has been installed, and
-  it then asks again for an Upgrade or a grant.
+  store that joins a ReadShared is granted by its install when the line
+  comes in E, and is otherwise handed to an Upgrade in the same pass (chapter
+  "State pipe", section "Install grant").
 * A load never joins an Upgrade. It gets RETRY until the upgrade is converted.
 * A permission miss that needs an Upgrade takes only an MSHR and never waits
   in the pending-miss queue, so the victim choice and the snoop conversion of
@@ -189,7 +190,18 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
 Wakes are one-cycle pulses, registered in the MSHRs.
 
 * ``st_wake_o[entry]`` and ``amo_wake_o`` pulse in the cycle after
-  ``inst_done_i`` of the fill or upgrade that holds the target.
+  ``inst_done_i`` of the fill or upgrade that holds the target, unless
+  ``inst_done_taken_i`` shows that the install has granted the target or
+  handed it to an Upgrade.
+* ``fb_perm_o`` per fill buffer line and ``inst_o.perm`` for an upgrade name
+  the store buffer entry or the atomic unit waiting on the line
+  (``gl_perm_tgt_t``). A fill buffer line whose targets include a store or
+  the atomic unit at its last beat sends its CompAck only after
+  ``inst_done_i``, unless the CompData carried the error flag.
+* A permission miss marked ``perm_handover_i`` is the Upgrade that the state
+  pipe sends for the target of the fill it installs. It is not compared with
+  the fill buffer line of the ``inst_done_i`` in that cycle, which frees in
+  the next cycle.
 * ``st_wake_err_o[entry]`` and ``amo_wake_err_o`` pulse instead when the
   CompData carried the error flag, two cycles after its last beat. Nothing is
   installed for that line.
@@ -293,15 +305,22 @@ matrix is loaded into the op register, which holds it until it transfers.
 Lines therefore drain in any order, and the entries of one line oldest first.
 
 Each op reserves one of the two lock slots from the cycle it is loaded until
-its result, and keeps it through the write when the result is StGrant. A
-grant always finds a free slot this way, and at most two ops are outstanding.
+its result, and keeps it through the write when the result is StGrant. An op
+is loaded only while fewer than two slots are reserved or locked, and while
+any entry waits on an MSHR only while none is, so one slot stays for the
+install grant of that entry. ``inst_room_o`` is high while fewer than two
+slots are reserved or locked, and the state pipe then may grant a waiting
+entry from the install of its miss, which takes a slot from the cycle after
+the result. A grant always finds a free slot this way, and at most two ops
+are outstanding.
 
 ============ ==============================================================
 Result       What the entry does
 ============ ==============================================================
 ``StGrant``  Closes, takes a lock slot from the next cycle and queues for
              the read-modify-write.
-``StWait``   Waits for its ``wake_i`` pulse and then asks again.
+``StWait``   Waits for an StGrant with ``install`` set, which it takes as
+             above, or for its ``wake_i`` pulse and then asks again.
              ``wake_err_i`` drops it and pulses ``err_lost_o`` with its line.
 ``StRetry``  Asks again after a back-off of 4 cycles.
 ============ ==============================================================
@@ -382,8 +401,9 @@ Result          What the unit does
 ``AmoResGrant`` Takes the way and starts the locked access. An SC whose
                 reservation has gone by now answers 1, takes no lock and
                 writes nothing.
-``AmoResWait``  Waits for ``amo_wake`` and then offers the op again.
-                ``amo_wake_err`` answers ERROR.
+``AmoResWait``  Waits for an AmoResGrant with ``install`` set, which it
+                takes as above, or for ``amo_wake`` and then offers the op
+                again. ``amo_wake_err`` answers ERROR.
 ``AmoResRetry`` Offers the op again after 3 cycles.
 ``AmoResDone``  CBO: answers 0.
 ``AmoResWb``    CBO: answers 0 after the ``amo_wb_done`` pulse.

@@ -275,9 +275,11 @@ stale entry     error              error          error             error       
 no entry        error              error          error             error        error
 =============== ================== ============== ================= ============ ============
 
-CompAck for CompData leaves when both beats have arrived, before the install, and the fill buffer entry answers snoops until the
-install has written the state. CompAck for Comp leaves only after the state
-pipe has written M, because nothing else holds the grant for a snoop to see.
+CompAck for CompData leaves when both beats have arrived, before the install
+(for a fill with a store or atomic target, after it, as the ordering rules
+below say), and the fill buffer entry answers snoops until the install has
+written the state. CompAck for Comp leaves only after the state pipe has
+written M, because nothing else holds the grant for a snoop to see.
 
 An MSHR frees at the last beat of its CompData, so its ``txn`` can carry a new
 read before the old CompAck has left. CompAcks of one ``txn`` leave in order,
@@ -360,6 +362,15 @@ Cache ordering rules
 * A line with an open Upgrade is never chosen as a victim, nor taken by a CBO
   or the flush walker, until Comp has been written or a snoop has removed it.
   Otherwise Comp grants M to a way that no longer holds the data.
+* A fill whose targets include a store buffer entry or the atomic unit when
+  its last beat arrives sends its CompAck only after the install, as for
+  Comp. A CompData with the error flag installs nothing and is not held. That install grants the waiting store or atomic and locks the line in
+  the same state pipe pass (see the chapter "State pipe", section "Install
+  grant"), so the snoop of the next transaction on the line, which the home
+  sends only after the CompAck, finds the line locked and waits for the
+  write. With the CompAck sent first, that snoop could take the line from the
+  fill buffer before the install, and a store under contention could lose its
+  line on every try.
 * No read, upgrade or CBO is sent for a line that has a victim, clean pin or
   fill buffer entry. A load that finds a victim or fill entry gets RETRY, and a
   store that needs an upgrade waits.

@@ -57,11 +57,12 @@ Operations
        I and the new tag, and queues the fill write.
    * - second install pass
      - a fill buffer line whose data has landed in the banks. It writes the
-       granted state and signals ``inst_done_o``.
+       granted state, grants the line's waiting store entry or atomic (see
+       Install grant) and signals ``inst_done_o``.
    * - upgrade
      - a granted Upgrade on the install channel (kind ``InstUpgrade``). It
-       writes M and signals ``inst_done_o``, after which the MSHR sends
-       CompAck.
+       writes M, grants the waiting store entry or atomic and signals
+       ``inst_done_o``, after which the MSHR sends CompAck.
    * - owed read-out
      - a way or fill buffer line that owes snoop data, once a snoop data
        buffer line is free
@@ -108,9 +109,10 @@ source in this list that can go is admitted.
    * - SNP in
      - an RSP slot and an owed data slot
    * - second install pass
-     - nothing
+     - nothing, or a store lock slot when it grants a store entry
    * - install channel
-     - a victim buffer line and a REQ slot (also taken by an upgrade)
+     - a victim buffer line and a REQ slot (also taken by an upgrade), and
+       a store lock slot for an upgrade that grants a store entry
    * - first pass that found no victim before
      - a victim buffer line and a REQ slot
    * - WbGo pass
@@ -334,7 +336,8 @@ I), the victim buffer (unless already stale).
 * A snoop whose line is locked or held moves to a wait slot and is woken
   when the line is free. While any snoop waits, ``snp_wait_o`` is high and
   the lock owners open no new lock or hold window, except that an SC with a
-  valid reservation may lock its held line.
+  valid reservation may lock its held line and an install grant (section
+  Install grant) locks its line.
 * Data goes to a free snoop data buffer line. With none free, or while an
   owed line waits for its read-out (section "Owed data"), the data stays
   where it is: the way is written with the owing flag, or the fill buffer
@@ -399,7 +402,8 @@ in the same cycle on ``perm_res_i``, and T2 turns the answer into the result.
    * - ``perm_res_i``
      - Result
    * - MissAlloc, MissMerge, MissQueue
-     - StWait (the entry is now a target of an MSHR)
+     - StWait (the entry is now a target of an MSHR, and the install of the
+       miss grants it)
    * - MissRetry
      - StRetry
 
@@ -444,6 +448,130 @@ answered from the way as usual. SnpShared turns a pinned M into O, and WbGo
 then turns O into S. A snoop that leaves the line I makes the entry stale,
 and the entry frees at WbStale without sending data.
 
+Install grant
+-------------
+
+A store buffer entry or an atomic that got StWait or AmoResWait is a target
+of an MSHR. The install of that miss grants it in the same pass, so the
+operation writes under its lock before any later snoop on the line is
+decided, and it never asks the state pipe again. A woken operation that had
+to ask again could lose the line to a snoop between the install and its own
+T1, and under contention that repeated without end.
+
+The MSHRs show the waiting target of every fill buffer line on ``fb_perm_o``
+and that of an upgrade in ``inst_o.perm`` (``gl_perm_tgt_t``: ``valid``,
+``amo``, and the store buffer ``entry``). A line has at most one such target.
+A store buffer entry asks only when no older entry of its line is present, a
+line has at most one open entry, and the atomic unit sends nothing while the
+store buffer holds an entry. The waiting entry is therefore the oldest and
+only entry of its line, and no other entry of the line has to be dealt with.
+Stores to the line that arrive in the grant cycle take a new entry, as after
+any StGrant.
+
+T1 of the pass decides from the state that it reads, which for a second pass
+is the fill buffer line's state (``fb_state_i``) and not the CompData's grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pass
+     - Decision for the target
+   * - second pass, state E or M
+     - granted, with the fill's way. T2 writes M for a store or for an
+       atomic with ``write`` set, otherwise the state read.
+   * - second pass, state S or O
+     - handed to an Upgrade. T2 writes the state read and sends a
+       permission miss for the target with ``upgrade`` = 1. With
+       MissAlloc or MissMerge the target waits on that Upgrade, whose
+       install grants it. With MissRetry the target is woken.
+   * - second pass, state I
+     - woken
+   * - first pass that installs nothing (state I)
+     - woken
+   * - upgrade
+     - granted, with the way that holds the line. T2 writes M.
+
+A store entry gets StGrant with ``install`` set on ``st_res_o``, and the
+atomic unit gets AmoResGrant with ``install`` set on ``amo_res_o``, in the T2
+cycle of the pass and never in the same cycle as another result.
+``inst_done_taken_o`` is raised with ``inst_done_o`` when the target was
+granted or handed to an Upgrade, and the MSHRs then send it no wake. The
+line is locked as after any grant: the lock is shown from the cycle after
+T2, and in the T2 cycle itself any operation on the set in T1 goes back to
+T0. The state pipe keeps the ``write`` bit of the atomic op that got
+AmoResWait, since the MSHR target does not carry it.
+
+The Upgrade of a second pass is marked with ``perm_handover_o``. The MSHRs
+compare it like any permission miss, except that the fill buffer line of the
+pass itself is left out of the compare in that cycle. That line frees in the next cycle and would otherwise
+refuse the miss (a fill buffer line that has all its beats takes no new
+target). The Upgrade is sent on REQ while the fill's CompAck may still wait,
+and the home takes it once the read has its CompAck (H3 in the chapter
+"Fabric protocol").
+
+Lock slots. The atomic unit's read-modify-write slot is always free while it
+waits on an MSHR, so an atomic needs no reservation. A store entry needs one
+of the store buffer's two slots. While any of its entries waits on an MSHR,
+the store buffer keeps one slot for the install grant: it loads an op only
+while no slot is reserved by an op or locked, instead of fewer than two.
+``st_inst_room_i`` is high while fewer than two slots are reserved or locked.
+It is decoded from the store buffer's registers in the same cycle, and a
+slot taken by an install grant counts from the cycle after the T2 of the
+grant. T0 admits a pass that grants a store entry (a second pass whose
+``fb_perm`` names a store entry, or an upgrade whose ``inst_o.perm`` does)
+only while ``st_inst_room_i`` is high and no other such pass is in the replay
+register, T1 or T2. The reservation is kept through a return to T0 and ends
+at T2, or when T1 sends a second pass back to waiting, so the slot is
+counted without a gap. The two slots are never exceeded, because an op
+loaded while such a pass is between T0 and T2 found both slots free, since
+an entry waits. Stores to other lines drain one op at a time while a miss
+is open, which is the cost of the reservation.
+
+Waiting snoops. The grant does not look at the wait slots. It is the one new
+lock, besides that of an SC with its reservation, that may open while a
+snoop waits, and the snoop budget must count it. A waiting snoop's line is
+locked or held, so it is in a way in E or M, while an installing line is in
+the fill buffer or in S or O. The grant therefore never locks the line of a
+waiting snoop, and since the store slots are served in grant order it never
+delays the write that such a snoop waits for. A snoop that reaches the
+granted line later waits for one lock like any other. Such a snoop can be
+woken in the same cycle as an older waiting snoop and take one T0 cycle
+ahead of it.
+
+No snoop can take the line between the home's grant and the install grant.
+The home sends the next snoop on a line only after the CompAck (H1 and H2 in
+the chapter "Fabric protocol"). The CompAck of a Comp leaves after
+``inst_done_o``. A fill buffer line whose targets include a store or atomic
+target at its last beat keeps its CompAck until ``inst_done_o``, unless the
+CompData carried the error flag. Such a line installs nothing, so its CompAck
+leaves at the last beat as before. Targets join a fill buffer line only
+until its last beat, so no target arrives after the CompAck has left. Snoops
+of earlier transactions were answered before the home sent the CompData.
+
+Progress bound. Outside the error cases, a store or atomic is woken without
+a grant only when no MSHR was free for the Upgrade of the second pass that
+handed it over, so every such wake needs all MSHRs busy at that install.
+After the MissRetry the MSHRs hold load misses off new MSHRs until a
+permission miss takes one (chapter "Microarchitecture", MSHRs and state
+pipe), so a new ReadShared for the line can open only after another
+permission miss has taken an MSHR. Once the operation's own Upgrade or
+ReadUnique is sent, its install grants it. The error cases are these:
+
+* The CompData carried the error flag. The entry is dropped, or the atomic
+  is answered ERROR.
+* The CompData's grant failed the grant check of the MSHR, which is a
+  protocol error of the home. The target is woken and asks again.
+
+Verification checks this form: between the transfer of a store, LR, SC or
+AMO and its write (for an LR, its read), the cache sends at most one
+ReadUnique or Upgrade for the operation's line. An operation whose line saw
+a CompData with the error flag or a protocol error (``ERR_STATUS.FILL`` or
+``ERR_STATUS.PROTOCOL``) in that time is left out of the check. Retries
+that send nothing (StRetry, AmoResRetry, MissRetry) stay bounded by the
+turns at T0 and by the hold of load misses in the MSHRs. An SC admitted
+while its hold window is open still succeeds.
+
 T2: writes and messages
 -----------------------
 
@@ -464,11 +592,14 @@ T2: writes and messages
        with WriteBack and a clean one (E or S) sends Evict; ``EvnReplace``
        notice; one bank queue entry for the victim read, then the fill write
    * - second pass
-     - state from the fill buffer line (a snoop may have changed it),
-       micro-tag and pseudo-LRU fill, ``inst_done_o``
+     - state from the fill buffer line (a snoop may have changed it), or M
+       when it grants a writing target, micro-tag and pseudo-LRU fill,
+       ``inst_done_o``, and the install grant on ``st_res_o`` or
+       ``amo_res_o``, or the Upgrade on ``perm_req_o``, with
+       ``inst_done_taken_o``
    * - upgrade
-     - state M, ``inst_done_o``, and the victim buffer line and REQ slot
-       reserved at T0 given back
+     - state M, ``inst_done_o``, the install grant as for a second pass, and
+       the victim buffer line and REQ slot reserved at T0 given back
    * - owed read-out
      - snoop read queued and owing flag cleared, or fill buffer data copied
        to the snoop data buffer
@@ -514,9 +645,10 @@ Only these stalls exist, and there are no bypasses.
 * An operation in T1 on the set of the operation in T2 goes back to T0 and
   reads the row again. T0 admits nothing in that cycle, so the replay
   register is free and goes first in the next cycle.
-* A store or atomic locks its line from its T1 grant until its bank write
-  has landed, for at most the cycles given under "Line locks" below. An LR
-  holds its line for the programmable window (at most 16 cycles).
+* A store or atomic locks its line from its T1 grant, or the T1 of the
+  install that grants it, until its bank write has landed, for at most the
+  cycles given under "Line locks" below. An LR holds its line for the
+  programmable window (at most 16 cycles).
 * The store buffer registers its lock, so ``lock_valid_i`` shows a granted
   line two cycles after the T1 grant, in the cycle after the StGrant result.
   In the cycle between, the store is in T2 and any operation on the same set
@@ -525,9 +657,12 @@ Only these stalls exist, and there are no bypasses.
   store.
 * T0 admits no store op while ``snp_wait_o`` is high, and no store op needs
   an RSP or REQ slot.
+* T0 admits a second pass or an upgrade that grants a store entry only while
+  ``st_inst_room_i`` is high and no other such pass is between T0 and T2.
 * A snoop that meets a locked or held line waits in a slot. While any snoop
   waits, no new lock or window opens, except for an SC with a valid
-  reservation on its held line.
+  reservation on its held line and for an install grant, which never locks
+  the line of a waiting snoop.
 * An install writes the victim's state to I before the fill data, and the
   new state after it.
 
@@ -918,21 +1053,36 @@ Rules for the neighbouring units
 * ``gl_mshr`` drops ``fb_valid_o`` in the cycle after ``inst_done_i`` and
   applies ``fb_snoop_i`` and ``upg_convert_i`` at the same edge, because T1
   of the next operation on the set reads them.
+* ``gl_mshr`` shows the store entry or atomic waiting on each fill buffer
+  line on ``fb_perm_o`` and on an upgrade in ``inst_o.perm``, and keeps both
+  stable while the pass is in the pipe, since no permission miss can join a
+  line that is being installed. With ``inst_done_taken_i`` it sends no wake
+  to that target. A fill buffer line that holds a store or atomic target at
+  its last beat, and has no error flag, holds its CompAck until
+  ``inst_done_i``. A permission miss marked ``perm_handover_i`` is not
+  compared with the fill buffer line of the ``inst_done_i`` in that cycle.
 * The lock owners (store buffer and atomic unit) present every locked line
   and every line held by an LR window on ``lock_valid_i``, ``lock_line_i``
   and ``lock_way_i``, and open no new lock or window while ``snp_wait_o`` is
-  high, except for an SC with a valid reservation on its held line.
+  high, except for an SC with a valid reservation on its held line and for
+  an install grant, whose lock and, for an LR, hold window they show as
+  after any grant.
 * The second pass writes the micro-tag of its fill buffer line
   (``fb_utag_i``), which the MSHR keeps from the first target of the miss.
 * The store buffer sends no second op for an entry before the result of the
   first, and presents a granted line on its lock inputs from the cycle after
-  the StGrant result until the bank write has landed.
+  the StGrant result until the bank write has landed. An StGrant with
+  ``install`` set goes to an entry that waits on an MSHR and ends no op. The
+  store buffer raises ``st_inst_room_i`` while fewer than two of its lock
+  slots are reserved by ops or locked, and while an entry waits on an MSHR it
+  loads an op only while none is.
 * A store op is answered two cycles after it transfers, or four cycles after
   when it goes back to T0 once. It never waits in a slot.
 * The atomic unit has one op open at a time, and its result comes two
   cycles after the transfer, or four after a return to T0. After
   AmoResRetry it sends the op again, and after AmoResWait it waits for
-  ``amo_wake`` or ``amo_wake_err`` of the MSHRs.
+  ``amo_wake`` or ``amo_wake_err`` of the MSHRs, or for an AmoResGrant with
+  ``install`` set, which it takes as the grant of its op.
 * The atomic unit presents its read-modify-write lock in slot
   ``NumStLocks`` from the cycle after AmoResGrant until its bank write has
   landed (for an LR, until its bank read has returned), and the LR hold

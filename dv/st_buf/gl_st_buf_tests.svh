@@ -235,6 +235,19 @@ task automatic test_busy_bank();
   require(store_refused_loads > 1000, "loads refused by the store port");
   require(run_max == StRunMax, "the longest store port run");
   require(s1_granted > 1000, "S1 reads granted between store accesses");
+// Half the permission misses are granted by their install instead of woken,
+// with stores to the waiting lines arriving meanwhile. Ops still load, one at
+// a time while an entry waits, and every install grant finds a free slot.
+task automatic test_install_grant();
+  store_source = 1;
+  st_pct = 40;
+  wait_weight = 5;
+  install_pct = 60;
+  race_pct = 10;
+  wake_max = 20;
+  step(15000);
+  require(inst_grants > 200, "install grants");
+  $display("install_grant: %0d install grants of %0d grants", inst_grants, grants);
 endtask
 
 task automatic run_test(string name);
@@ -251,6 +264,7 @@ task automatic run_test(string name);
     "hold": test_hold();
     "locks": test_locks();
     "busy_bank": test_busy_bank();
+    "install_grant": test_install_grant();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
