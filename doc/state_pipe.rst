@@ -462,22 +462,22 @@ Each bank of ``gl_data_arr`` grants one requester a cycle, in this order.
    reads from the bank queue.
 #. S1 reads, round robin between the pipes.
 
-The store port and the line port take all their selected banks or none, so
-each is granted only when no requester above it asks for any of them. The
-store port and the atomic port never ask in the same cycle, because the
-atomic unit sends its op only to an empty store buffer and keeps the buffer
-empty until its response. A locked access is therefore granted in the cycle
-in which it first asks, whatever the loads, fills and snoops do at its bank.
+The line port takes all eight banks or none, so it is granted only when no
+requester above it asks for any bank. The store port takes all its selected
+banks at once, and nothing outranks it. The store port and the atomic port
+never ask in the same cycle, because the atomic unit sends its op only to an
+empty store buffer and keeps the buffer empty until its response. A locked
+access is therefore granted in the cycle in which it first asks, whatever
+the loads, fills and snoops do at its bank.
 
 A locked access holds its bank for exactly one cycle and never asks twice.
 Two stores with partial words, granted in consecutive cycles, take the store
 port for 4 cycles in a row. No run is longer, because a third op is loaded
 only when the first store's slot frees, and its first access comes at least
 four cycles after that. An atomic takes its bank in two single cycles with
-two free cycles between them. An
-S1 read or a line port operation that loses to a locked access asks again in
-the next cycle. A replay read that loses to it is asked again after S2 has read its
-tags once more, so that load answers two cycles later.
+two free cycles between them. An S1 read or a line port operation that loses
+to a locked access asks again in the next cycle. A replay read that loses to
+it is asked again after S2 has read its tags once more, two cycles later.
 
 Lock bound
 ~~~~~~~~~~
@@ -530,6 +530,9 @@ t-1 at the latest and has its write in t+2 at the latest, so the wait is one
 cycle at most. No other locked access competes, no read is refused, and
 fills, victim, snoop and WbGo reads and loads all rank below. The store
 buffer's lock slots and the atomic unit's lock assert their shown bounds.
+The store buffer testbench checks every store write against the bound and
+every store port run against its length, and its test ``st_buf_busy_bank``
+keeps both load pipes and the line port on the stores' banks in every cycle.
 
 Snoop budget
 ~~~~~~~~~~~~
