@@ -639,8 +639,8 @@ Address Register       Access Use
      - ``LR_HOLD``
      - 12:8
      - RW
-     - 16
-     - LR hold window in cycles (0 to 16), a larger value is written as 16
+     - 12
+     - LR hold window in cycles (0 to 12), a larger value is written as 12
    * -
      - ``ERR_IRQ_EN``
      - 16

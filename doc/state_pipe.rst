@@ -648,7 +648,7 @@ Only these stalls exist, and there are no bypasses.
 * A store or atomic locks its line from its T1 grant, or the T1 of the
   install that grants it, until its bank write has landed, for at most the
   cycles given under "Line locks" below. An LR holds its line for the
-  programmable window (at most 16 cycles).
+  programmable window (at most 12 cycles).
 * The store buffer registers its lock, so ``lock_valid_i`` shows a granted
   line two cycles after the T1 grant, in the cycle after the StGrant result.
   In the cycle between, the store is in T2 and any operation on the same set
@@ -803,10 +803,10 @@ these add at most 4 cycles. Snoops woken in the same cycle on other lines go
 one a cycle in slot order and add one cycle each.
 
 The sums are therefore 15 cycles after a lock and H+19 after a hold window
-and SC, which meets 32 for ``LR_HOLD`` up to 13. With the reset value of 16
-it is 35, so the figure is not met in that case. Snoops already queued on
-SNP in ahead of this one add their own T0 cycles, which this budget does not
-bound. The longest answer measured in the top-level tests is given in the
+and SC, which meets 32 for ``LR_HOLD`` up to 13. ``LR_HOLD`` is therefore
+limited to 12, its reset value, which leaves one cycle for a snoop woken in
+the same cycle on another line. Snoops already queued on SNP in ahead of this
+one add their own T0 cycles, which this budget does not bound. The longest answer measured in the top-level tests is given in the
 README's "Measured results".
 
 Eviction notices

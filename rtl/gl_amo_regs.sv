@@ -61,7 +61,7 @@ module gl_amo_regs
   localparam int unsigned ErrAddrCauseLsb = 56;
   localparam int unsigned ErrAddrValidBit = 63;
 
-  localparam logic [LrHoldW-1:0] LrHoldMax = 5'd16;
+  localparam logic [LrHoldW-1:0] LrHoldMax = 5'd12;
 
   // ERR_STATUS bit numbers, also the CAUSE values of ERR_ADDR
   localparam int unsigned NumCauses = 4;

@@ -56,7 +56,7 @@ module gl_tb_amo
     if (!$value$plusargs("amo_bubble_pct=%d", bubble_pct)) bubble_pct = 0;
     if (!$value$plusargs("amo_rsp_stop_pct=%d", rsp_stop_pct)) rsp_stop_pct = 0;
     time_rng = new(seed, 30);
-    lr_hold = 16;
+    lr_hold = LrHoldMax;
     quiet_min = 3;
     cur = null;
     answer = null;
@@ -113,7 +113,7 @@ module gl_tb_amo
           phase = AmoQuiet;
           quiet_cycles = 0;
         end
-        lr_hold = 16;
+        lr_hold = LrHoldMax;
       end
       was_reset = 1'b1;
       amo_req_valid_o <= 1'b0;

@@ -367,7 +367,7 @@
   localparam logic [RegAddrW-1:0] RegStatus = 8'h18;
   localparam logic [RegAddrW-1:0] RegErrStatus = 8'h20;
   localparam logic [RegAddrW-1:0] RegErrAddr = 8'h28;
-  localparam logic [RegW-1:0] ControlReset = 64'h1001;
+  localparam logic [RegW-1:0] ControlReset = {51'h0, 5'(LrHoldMax), 8'h01};
 
   task automatic reg_expect_error(bit write, logic [RegAddrW-1:0] addr);
     gl_reg_rsp_t rsp;
@@ -390,16 +390,16 @@
     reg_expect(RegErrStatus, '0, "ERR_STATUS after reset");
     reg_expect(RegErrAddr, '0, "ERR_ADDR after reset");
 
-    // writes and read-back, with the hold window clamped at 16
+    // writes and read-back, with the hold window clamped
     for (int hold = 0; hold < 32; hold += 3) begin
       logic [RegW-1:0] written = {47'h0, 1'(hold % 2), 3'h0, 5'(hold), 7'h0, 1'(hold % 3 == 0)};
       logic [RegW-1:0] expected = written;
-      if (hold > 16) expected[12:8] = 5'd16;
+      if (hold > LrHoldMax) expected[12:8] = 5'(LrHoldMax);
       reg_write(RegControl, written | 64'hffff_0000_fffe_e0fe & ~64'h1_1f01);
       reg_expect(RegControl, expected, $sformatf("CONTROL after writing LR_HOLD %0d", hold));
     end
     reg_write(RegControl, 64'h1f01);
-    reg_expect(RegControl, 64'h1001, "CONTROL after writing LR_HOLD 31");
+    reg_expect(RegControl, ControlReset, "CONTROL after writing LR_HOLD 31");
     reg_write(RegControl, ControlReset);
 
     // read-only registers ignore writes

@@ -201,11 +201,11 @@
       wait_until_quiet("after an SC that failed");
 
       // the window open: the snoop waits and the SC issued at once succeeds
-      set_lr_hold(16);
+      set_lr_hold(LrHoldMax);
       u_amo.quiet_min = 1;
       store_now(line, 3'd0, 8'hff);
       wait_until_quiet("after a store to take the line in M");
-      amo_expect(AmoLr, 1'b1, pa, '0, LdOk, "LR with LR_HOLD 16", item);
+      amo_expect(AmoLr, 1'b1, pa, '0, LdOk, "LR with the longest window", item);
       value = fresh_word(pa);
       snoop_cache(line, SnpUnique);
       begin
@@ -229,7 +229,7 @@
       wait_until_quiet("after a snoop that outlived the window");
       sc_expect(1'b0, pa + 4, fresh_word(pa), 1'b0, "SC after the window expired");
     end
-    set_lr_hold(16);
+    set_lr_hold(LrHoldMax);
     expect_at_least("SCs checked", u_amo.per_op[AmoSc], 3 * rounds);
   endtask
 
@@ -603,7 +603,7 @@
       amo_late = !amo_open.done;
       while (!amo_open.done) @(posedge clk);
       if (amo_open.rsp.status != LdOk) tb_error("AMO open at the flush-all's start answered ERROR");
-      set_lr_hold(16);
+      set_lr_hold(LrHoldMax);
 
       // every line left with a notice, and the cache holds nothing
       // An AMO answered after BUSY cleared may have taken its line after the walk.

@@ -6,6 +6,7 @@ package gl_tb_pkg;
   localparam int unsigned MaxPeers = 3;
   localparam int unsigned MaxAgents = MaxPeers + 1;  // agent 0 is the cache under test
   localparam int unsigned LqSize = 64;
+  localparam int unsigned LrHoldMax = 12;  // CONTROL.LR_HOLD limit and reset value
 
   typedef logic [LineBits-1:0] line_data_t;
 

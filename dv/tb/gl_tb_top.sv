@@ -277,7 +277,7 @@ module gl_tb_top
       end
     end
     rsp = reg_answers.pop_front();
-    if (write && addr == 8'h08 && !rsp.error) u_amo.lr_hold = (wdata[12:8] > 16) ? 16 : wdata[12:8];
+    if (write && addr == 8'h08 && !rsp.error) u_amo.lr_hold = (wdata[12:8] > LrHoldMax) ? LrHoldMax : wdata[12:8];
   endtask
 
   function automatic logic [RegW-1:0] reg_expect_id();

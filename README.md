@@ -232,7 +232,6 @@ here.
 | item | reason |
 |---|---|
 | `top_large_stores_fill_error_s201` and `top_small_stores_fill_error_s201` fail | The reference model drops every live store of a line whose CompData carries the error flag, but the specification drops only the store buffer entry that waits on that fill. A store in a newer entry of the line survives, and a later load that sees it is flagged. The testbench is wrong here, not the cache. |
-| The 32-cycle snoop answer is not met after an LR hold window of more than 13 cycles | Locked store and atomic accesses now rank first at the data banks, so a lock lasts at most 5 cycles for a store and 6 for an atomic. A snoop that waits on an LR hold window and then on the SC it lets through can still take LR_HOLD + 19 cycles by the state pipe chapter's budget, 35 at the reset value of 16. Closing it needs the SC rule in T1, the second-pass admission at T0 or a lower LR_HOLD maximum. |
 | A woken store or atomic is not guaranteed its grant | After its Upgrade or fill is installed, it asks for the line again, and a snoop can take the line in between. Stores and atomics made progress in every test, but nothing bounds the number of rounds under contention. The LR/SC contention test allows 5,000 cycles per lock loop, a figure the specification does not give. |
 | The state pipe model lacks the turn of the lowest sources, the order of owed data, the hold of a retried first pass, CBOs, WriteClean and the flush walker | These were added to the RTL after the model run. The state pipe chapter lists what the model leaves out. |
 | Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. Run by hand, the safety search at three caches and two lines finishes with no error at about 19.9 million states in 1,320 s, but its liveness pass does not finish. |
