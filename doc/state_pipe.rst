@@ -583,9 +583,6 @@ T0 follows the RTL in these details.
   line as a fill does.
 * New snoops stand back once ``InstPassLimit`` of them went ahead of a
   waiting install.
-* The owed read-out is skipped in a cycle with a snoop in T1, ranks below
-  the installs and takes the lowest free slot first. The order of the
-  section "Owed data" was set after the model run.
 * The store buffer and the atomic source send no request while a snoop waits
   in a slot, except an SC with its reservation on its held line. T1 then
   grants without looking at the wait slots, and the lock is seen from the
@@ -641,6 +638,11 @@ It leaves out the following, to stay near five minutes.
   an owed read-out never waits behind more than one snoop, so the model has
   no ``LowPassLimit`` counter. The ``stores_snoop_flood`` and
   ``same_set_stores`` tests of the top-level testbench cover it.
+* The order of owed data. The model skips the owed read-out in a cycle with
+  a snoop in T1, ranks it below the installs and reads out the lowest slot
+  first, as the RTL did when the model was run. The rules of the section
+  "Owed data" came later, and the unit tests ``coh_owed_bound`` and
+  ``coh_small_owed_bound`` cover them.
 * The hold on retried first passes. The model still offers a fill buffer
   line that owes data for its first pass again, which only costs cycles
   there, because progress is not checked.

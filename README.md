@@ -112,7 +112,7 @@ builds). The targets are the requirements' figures.
 | 2, hits at full width | loads per cycle | 1.821 | 0.999 | 1.7 / 0.95 | `top_*_hits` |
 | 3, a missing snoop every 4 cycles | loads per cycle | 1.804 (1.810 alone) | 0.999 (0.999 alone) | within 5% | `top_*_hits_snoops` |
 | 3, snoop answer with REQ and DAT held | longest, cycles | 14 | 11 | 32 | `top_*_snoop_bound` |
-| 3, the same with dirty snoops | longest, cycles | 17 | 20 | 32 | `top_*_dirty_snoop_bound` |
+| 3, the same with dirty snoops | longest, cycles | 20 | 24 | 32 | `top_*_dirty_snoop_bound` |
 | 3, any snoop in any top-level test | longest, cycles | 26 | 26 | 32 | `top_*_same_set_stores` and the snoop floods |
 | owed snoop data, a dirty snoop every cycle with DAT out open | longest from the snoop to its last beat, cycles | 38 | 38 | 223 / 173 (state pipe chapter, section "Owed data") | `coh_owed_bound`, `coh_small_owed_bound` |
 | 2, predicted hit without a bank conflict | latency, cycles | 3 | 3 | 3 | `top_*_first_hit_predicted` |
