@@ -836,8 +836,11 @@ module gl_coh
   a_install_grant_locked :
   assert property (disable iff (!rst_ni) install_grant_q |-> install_locked);
 
+  // a replayed pass keeps the slot of its first admission
   a_install_grant_room :
-  assert property (disable iff (!rst_ni) t0_st_grant |-> st_inst_room_i && !st_grant_busy_q);
+  assert property (disable iff (!rst_ni)
+                   t0_st_grant & (t0_pass2 | inst_admit_valid & ~inst_admit_stop)
+                   |-> st_inst_room_i && !st_grant_busy_q);
 
   a_install_grant_result :
   assert property (disable iff (!rst_ni)
