@@ -12,7 +12,12 @@ RTL_eb     := gl_eb.sv
 RTL_fifo   := gl_fifo.sv
 RTL_credit := gl_credit_tx.sv gl_credit_rx.sv
 RTL_mshr   := gl_pkg.sv gl_mshr_alloc.sv gl_mshr_answer.sv gl_mshr_fill.sv gl_mshr_entry.sv gl_mshr.sv
+RTL_st_buf := gl_pkg.sv gl_st_buf_fwd.sv gl_st_buf_rmw.sv gl_st_buf.sv
+RTL_fab    := gl_pkg.sv gl_eb.sv gl_rr_arb.sv gl_credit_tx.sv gl_credit_rx.sv gl_fab_link.sv \
+  gl_fab_bypass.sv gl_fab_queue.sv gl_fab_req.sv gl_fab_rsp_in.sv gl_fab_rx_guard.sv gl_fab.sv
 HARNESS_mshr := gl_formal_mshr.sv
+HARNESS_fab  := gl_formal_fab.sv
+HARNESS_st_buf := gl_formal_st_buf.sv
 HARNESS_eb     := gl_formal_order.sv gl_formal_eb.sv
 HARNESS_fifo   := gl_formal_order.sv gl_formal_fifo.sv
 HARNESS_credit := gl_formal_order.sv gl_formal_credit.sv

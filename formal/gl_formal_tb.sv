@@ -50,6 +50,25 @@ module gl_formal_tb #(
       .rst_ni(rst_n),
       .stim_i(stim)
     );
+  end else if (Harness == "fab") begin : g_fab
+    gl_formal_fab #(
+      .MaxCredits(MaxCredits),
+      .StimW     (StimW)
+    ) u_harness (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .stim_i(stim)
+    );
+  end else if (Harness == "st_buf") begin : g_st_buf
+    gl_formal_st_buf #(
+      .NumSt      (Depth),
+      .NarrowLines(1),
+      .StimW      (StimW)
+    ) u_harness (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .stim_i(stim)
+    );
   end else begin : g_unknown
     $error("unknown harness");
   end
@@ -69,9 +88,12 @@ module gl_formal_tb #(
   int unsigned density;
   int unsigned reset_left;
 
+  // Reset falls after time zero so that the asynchronous resets see an edge
+  // before the first clock.
   initial begin
-    rst_n      = 1'b0;
+    rst_n      = 1'b1;
     stim       = '0;
+    #1 rst_n = 1'b0;
     density    = 4;
     reset_left = 3;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
