@@ -75,29 +75,75 @@ $(OUT)/model/%.pass: model/%.m
 	  echo "model $*: failed, exit status $$status"; exit 1; fi
 	@touch $@
 
+# PROTOCOL MODEL AT THREE CACHES
+# The protocol model at three caches and two lines, outside make model
+# because it runs for about half an hour. A copy in OUT sets the size and
+# drops the liveness property, whose pass rumur cannot finish at this size, so
+# the run checks the invariants, assertions and deadlock only.
+MODEL3_TIMEOUT ?= 5400
+
+.PHONY: model-protocol3
+model-protocol3:
+	mkdir -p $(OUT)/model3
+	sed -e 's/^  NumCaches: 2;.*/  NumCaches: 3;/' \
+	  -e '/^liveness "quiescence reachable"/,/^  end;/d' model/gl_protocol.m \
+	  > $(OUT)/model3/gl_protocol3.m
+	grep -q '^  NumCaches: 3;' $(OUT)/model3/gl_protocol3.m
+	! grep -q '^liveness' $(OUT)/model3/gl_protocol3.m
+	$(RUMUR) --threads $(MODEL_THREADS) --output $(OUT)/model3/gl_protocol3.c \
+	  $(OUT)/model3/gl_protocol3.m
+	$(CC) -O2 -mcx16 -o $(OUT)/model3/gl_protocol3 $(OUT)/model3/gl_protocol3.c -lpthread
+	@start=$$(date +%s); \
+	timeout $(MODEL3_TIMEOUT) $(OUT)/model3/gl_protocol3 > $(OUT)/model3/gl_protocol3.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); tail -n 15 $(OUT)/model3/gl_protocol3.log; \
+	echo "model gl_protocol3: exit status $$status, $$seconds s"; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(OUT)/model3/gl_protocol3.log; then \
+	  echo "model gl_protocol3: failed"; exit 1; fi
+
 # FORMAL
 # SymbiYosys proofs of formal/*.sby, run from formal/ because the .sby files
-# name their sources relative to it. The target fails when a proof fails or
-# does not finish within its own timeout. The MSHR proof is bounded, and its
-# depth is set in formal/mshr.sby.
+# name their sources relative to it. FORMAL_JOBS proofs run at once, each on
+# one core. A proof fails when it finds a counterexample, errs or does not
+# finish within its own timeout. The MSHR proof is bounded, and its depth is
+# set in formal/mshr.sby. The m28 proof is the equivalence of the flush
+# walker with the mutant of that row of the mutant table, applied to a copy.
 SBY            ?= sby
-FORMAL_PROOFS  := eb fifo credit mshr
+FORMAL_PROOFS  := mshr st_buf credit fab fifo eb
+FORMAL_RUNS    := $(FORMAL_PROOFS) m28
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 900
 
-.PHONY: formal
+# $(call formal_run,name,folder,sby file)
+define formal_run
+	@mkdir -p $(OUT)/formal; start=$$(date +%s); \
+	(cd $(2) && timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -j 1 \
+	  --prefix $(CURDIR)/$(OUT)/formal/$(1) $(3)) > $(OUT)/formal/$(1).log 2>&1; \
+	result=$$?; seconds=$$(( $$(date +%s) - start )); \
+	{ grep -E '\] DONE' $(OUT)/formal/$(1).log | sed 's/^SBY *[0-9:]* //'; \
+	  if [ $$result -eq 0 ]; then echo "formal $(1): passed in $$seconds s"; \
+	  else echo "formal $(1): failed or did not finish, exit status $$result, $$seconds s"; fi; \
+	} > $(OUT)/formal/$(1).result; cat $(OUT)/formal/$(1).result; exit $$result
+endef
+
+.PHONY: formal $(FORMAL_RUNS:%=formal-%)
 formal:
-	@mkdir -p $(OUT)/formal; status=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  (cd formal && timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_JOBS) \
-	    --prefix $(CURDIR)/$(OUT)/formal/$$proof $$proof.sby) > $(OUT)/formal/$$proof.log 2>&1; \
-	  result=$$?; seconds=$$(( $$(date +%s) - start )); \
-	  grep -E '\] DONE' $(OUT)/formal/$$proof.log | sed 's/^SBY *[0-9:]* //'; \
-	  if [ $$result -eq 0 ]; then echo "formal $$proof: passed in $$seconds s"; \
-	  else echo "formal $$proof: failed or did not finish, exit status $$result, $$seconds s"; \
-	    status=1; fi; \
+	@mkdir -p $(OUT)/formal; rm -f $(FORMAL_RUNS:%=$(OUT)/formal/%.result)
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_RUNS:%=formal-%); \
+	status=0; for proof in $(FORMAL_RUNS); do \
+	  cat $(OUT)/formal/$$proof.result 2>/dev/null || { echo "formal $$proof: no result"; status=1; }; \
+	  grep -q ': passed' $(OUT)/formal/$$proof.result 2>/dev/null || status=1; \
 	done; exit $$status
+
+$(FORMAL_PROOFS:%=formal-%): formal-%:
+	$(call formal_run,$*,formal,$*.sby)
+
+formal-m28:
+	@mkdir -p $(OUT)/formal/m28_src
+	@formal/mutant_copy.py --table dv/mutants/table.tsv --id m28 --root . \
+	  --out $(OUT)/formal/m28_src/gl_amo_flush_mutant.sv
+	@sed -e 's|@ROOT@|$(CURDIR)|' -e 's|@MUTANT@|$(abspath $(OUT))/formal/m28_src|' \
+	  formal/flush_equiv.sby > $(OUT)/formal/m28_src/flush_equiv.sby
+	$(call formal_run,m28,$(OUT)/formal/m28_src,flush_equiv.sby)
 
 # FORMAT
 VERIBLE_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
