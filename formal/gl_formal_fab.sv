@@ -53,18 +53,18 @@ module gl_formal_fab
   logic             snp_take_stop;
 
   always_comb begin
-    free_read     = '0;
-    free_read.op  = (stim_i[6+:2] == 2'd3) ? ReqReadShared : gl_req_op_e'(3'(stim_i[6+:2]));
-    free_evict    = '0;
-    free_evict.op = (stim_i[6+:2] == 2'd3) ? ReqEvict : gl_req_op_e'(3'(stim_i[6+:2]) + 3'd3);
-    free_dat     = '0;
-    free_ack     = '0;
-    free_ack.op  = RspCompAck;
-    free_ack.id  = SnpIdW'(stim_i[8+:2]);
-    free_snp_rsp = '0;
+    free_read       = '0;
+    free_read.op    = (stim_i[6+:2] == 2'd3) ? ReqReadShared : gl_req_op_e'(3'(stim_i[6+:2]));
+    free_evict      = '0;
+    free_evict.op   = (stim_i[6+:2] == 2'd3) ? ReqEvict : gl_req_op_e'(3'(stim_i[6+:2]) + 3'd3);
+    free_dat        = '0;
+    free_ack        = '0;
+    free_ack.op     = RspCompAck;
+    free_ack.id     = SnpIdW'(stim_i[8+:2]);
+    free_snp_rsp    = '0;
     free_snp_rsp.op = RspSnpResp;
     free_snp_rsp.id = SnpIdW'(stim_i[10+:2]);
-    snp_take_stop = stim_i[12];
+    snp_take_stop   = stim_i[12];
   end
 
   gl_formal_source #(
@@ -134,16 +134,16 @@ module gl_formal_fab
   // flit arrives.
   localparam int unsigned HomeRspDepth = 2;
 
-  logic                 home_ack_q;
-  logic [SnpCountW-1:0] home_snp_credits_q;
-  logic [RspCreditW-1:0] home_rsp_owed_q;
-  logic                 link_req;
-  logic                 snp_valid;
-  gl_snp_flit_t         snp_flit;
-  logic                 snp_credit;
-  logic                 rsp_out_valid;
-  gl_rsp_out_flit_t     rsp_out_flit;
-  logic                 rsp_out_credit;
+  logic                              home_ack_q;
+  logic             [ SnpCountW-1:0] home_snp_credits_q;
+  logic             [RspCreditW-1:0] home_rsp_owed_q;
+  logic                              link_req;
+  logic                              snp_valid;
+  gl_snp_flit_t                      snp_flit;
+  logic                              snp_credit;
+  logic                              rsp_out_valid;
+  gl_rsp_out_flit_t                  rsp_out_flit;
+  logic                              rsp_out_credit;
 
   assign snp_valid      = home_ack_q && home_snp_credits_q != '0 && stim_i[13];
   assign rsp_out_credit = home_ack_q && home_rsp_owed_q != '0 && stim_i[14];
@@ -174,23 +174,23 @@ module gl_formal_fab
   end
 
   // UNIT UNDER PROOF
-  logic             link_up;
-  logic             proto_err;
-  logic             coh_snp_valid;
-  gl_snp_flit_t     coh_snp;
-  logic             req_valid;
-  gl_req_flit_t     req_flit;
-  logic             dat_out_valid;
-  gl_dat_out_flit_t dat_out_flit;
-  logic             mshr_comp_valid;
-  gl_rsp_in_flit_t  mshr_comp;
-  logic             mshr_dat_valid;
-  gl_dat_in_flit_t  mshr_dat;
-  logic             coh_wb_valid;
-  gl_rsp_in_flit_t  coh_wb;
-  logic             rsp_in_credit;
-  logic             dat_in_credit;
-  logic [CohReqCountW-1:0] coh_req_count;
+  logic                                link_up;
+  logic                                proto_err;
+  logic                                coh_snp_valid;
+  gl_snp_flit_t                        coh_snp;
+  logic                                req_valid;
+  gl_req_flit_t                        req_flit;
+  logic                                dat_out_valid;
+  gl_dat_out_flit_t                    dat_out_flit;
+  logic                                mshr_comp_valid;
+  gl_rsp_in_flit_t                     mshr_comp;
+  logic                                mshr_dat_valid;
+  gl_dat_in_flit_t                     mshr_dat;
+  logic                                coh_wb_valid;
+  gl_rsp_in_flit_t                     coh_wb;
+  logic                                rsp_in_credit;
+  logic                                dat_in_credit;
+  logic             [CohReqCountW-1:0] coh_req_count;
 
   gl_fab #(
     .Cfg       (Cfg),
@@ -265,11 +265,10 @@ module gl_formal_fab
   logic                 rsp_waits;
   logic                 credit_owed;
 
-  assign snp_take    = coh_snp_valid & ~snp_take_stop;
-  assign rsp_take    = snp_rsp_valid & ~snp_rsp_stop;
-  assign rsp_send    = rsp_out_valid && rsp_out_flit.op == RspSnpResp;
-  assign credit_owed = link_up && snp_count_q == '0 &&
-      32'(home_snp_credits_q) < SnpDepth;
+  assign snp_take = coh_snp_valid & ~snp_take_stop;
+  assign rsp_take = snp_rsp_valid & ~snp_rsp_stop;
+  assign rsp_send = rsp_out_valid && rsp_out_flit.op == RspSnpResp;
+  assign credit_owed = link_up && snp_count_q == '0 && 32'(home_snp_credits_q) < SnpDepth;
   assign rsp_waits = link_up && (snp_rsp_valid || rsp_count_q != '0) &&
       u_fab.u_rsp_tx.credit_q != '0 && !rsp_take && !rsp_send;
 
@@ -325,8 +324,7 @@ module gl_formal_fab
   assert property (@(posedge clk_i) disable iff (!rst_ni) snp_count_q != '0 |-> coh_snp_valid);
 
   a_snp_credit_back :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_wait_q < SnpCreditBound);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_wait_q < SnpCreditBound);
 
   a_rsp_moves :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_wait_q < RspBound);

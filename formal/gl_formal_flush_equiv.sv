@@ -15,15 +15,15 @@ module gl_formal_flush_equiv
   // INPUTS
   // Every input is free in every cycle, so the two copies are compared under
   // any behaviour of the drain, the state pipe and the register file.
-  logic                flush_start;
-  logic                st_empty;
-  logic [NumPipes-1:0] ld_idle;
-  logic                mshr_busy;
-  logic                amo_idle;
-  logic                vb_busy;
-  logic                op_stop;
-  logic                res_valid;
-  gl_amo_res_kind_e    res_kind;
+  logic                            flush_start;
+  logic                            st_empty;
+  logic             [NumPipes-1:0] ld_idle;
+  logic                            mshr_busy;
+  logic                            amo_idle;
+  logic                            vb_busy;
+  logic                            op_stop;
+  logic                            res_valid;
+  gl_amo_res_kind_e                res_kind;
 
   assign flush_start = stim_i[0];
   assign st_empty    = stim_i[1];

@@ -79,28 +79,28 @@ module gl_formal_st_buf
   // An op that has transferred is answered in any later cycle with a grant,
   // a wait or a retry, one result a cycle. An entry told to wait is woken,
   // or dropped with an error, in the same cycle or later.
-  logic       op_valid;
-  gl_st_op_t  op;
-  logic       op_fire;
-  logic       res_valid;
-  gl_st_res_t res;
-  logic [IdxW-1:0] res_index;
-  logic [IdxW-1:0] wake_index;
-  logic [NumSt-1:0] asked_q;
-  logic [NumSt-1:0] waiting_q;
-  logic [NumSt-1:0] waiting_now;
-  logic [NumSt-1:0] wake;
-  logic [NumSt-1:0] wake_err;
+  logic                   op_valid;
+  gl_st_op_t              op;
+  logic                   op_fire;
+  logic                   res_valid;
+  gl_st_res_t             res;
+  logic       [ IdxW-1:0] res_index;
+  logic       [ IdxW-1:0] wake_index;
+  logic       [NumSt-1:0] asked_q;
+  logic       [NumSt-1:0] waiting_q;
+  logic       [NumSt-1:0] waiting_now;
+  logic       [NumSt-1:0] wake;
+  logic       [NumSt-1:0] wake_err;
 
   assign op_fire = op_valid & ~op_stop;
 
   always_comb begin
-    res_index = stim_i[AtRes+2+:IdxW];
-    res       = '0;
-    res.kind  = (stim_i[AtRes+:2] == 2'd3) ? StGrant : gl_st_res_kind_e'(stim_i[AtRes+:2]);
-    res.entry = StBufW'(res_index);
-    res.way   = WayW'(stim_i[AtRes+2+IdxW+:2]);
-    res_valid = stim_i[AtRes+2+IdxW+2] && asked_q[res_index];
+    res_index   = stim_i[AtRes+2+:IdxW];
+    res         = '0;
+    res.kind    = (stim_i[AtRes+:2] == 2'd3) ? StGrant : gl_st_res_kind_e'(stim_i[AtRes+:2]);
+    res.entry   = StBufW'(res_index);
+    res.way     = WayW'(stim_i[AtRes+2+IdxW+:2]);
+    res_valid   = stim_i[AtRes+2+IdxW+2] && asked_q[res_index];
 
     waiting_now = waiting_q;
     if (res_valid && res.kind == StWait) waiting_now[res_index] = 1'b1;
@@ -125,22 +125,22 @@ module gl_formal_st_buf
   end
 
   // UNIT UNDER PROOF
-  logic [NumPipes-1:0][      7:0] fwd_mask;
-  logic [NumPipes-1:0][WordW-1:0] fwd_data;
-  logic [NumStLocks-1:0] lock_valid;
+  logic [  NumPipes-1:0][      7:0] fwd_mask;
+  logic [  NumPipes-1:0][WordW-1:0] fwd_data;
+  logic [NumStLocks-1:0]            lock_valid;
   logic [NumStLocks-1:0][LineW-1:0] lock_line;
-  logic [NumStLocks-1:0][WayW-1:0] lock_way;
-  logic bank_req;
-  logic bank_write;
-  logic [RowW-1:0] bank_row;
-  logic [NumBanks-1:0] bank_sel;
-  logic [NumBanks-1:0][WordW-1:0] bank_wdata;
-  logic bank_urgent;
-  logic empty;
-  logic err_lost;
-  logic [LineW-1:0] err_lost_line;
-  logic err_misaligned;
-  logic [PaW-1:3] err_misaligned_wpa;
+  logic [NumStLocks-1:0][ WayW-1:0] lock_way;
+  logic                             bank_req;
+  logic                             bank_write;
+  logic [      RowW-1:0]            bank_row;
+  logic [  NumBanks-1:0]            bank_sel;
+  logic [  NumBanks-1:0][WordW-1:0] bank_wdata;
+  logic                             bank_urgent;
+  logic                             empty;
+  logic                             err_lost;
+  logic [     LineW-1:0]            err_lost_line;
+  logic                             err_misaligned;
+  logic [       PaW-1:3]            err_misaligned_wpa;
 
   gl_st_buf #(
     .Cfg(Cfg)
@@ -196,7 +196,7 @@ module gl_formal_st_buf
   logic                        open_twice;
   logic                        ask_past_older;
   logic                        grant_past_older;
-  logic [IdxW-1:0]             op_index;
+  logic [ IdxW-1:0]            op_index;
 
   assign op_index = op.entry[IdxW-1:0];
 

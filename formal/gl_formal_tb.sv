@@ -91,8 +91,8 @@ module gl_formal_tb #(
   // Reset falls after time zero so that the asynchronous resets see an edge
   // before the first clock.
   initial begin
-    rst_n      = 1'b1;
-    stim       = '0;
+    rst_n = 1'b1;
+    stim  = '0;
     #1 rst_n = 1'b0;
     density    = 4;
     reset_left = 3;
