@@ -744,6 +744,23 @@ module gl_coh
 
   a_pinned_to_i_by_snoop :
   assert property (disable iff (!rst_ni) pinned_to_i |-> pin_stale);
+
+  // One owner per locked line. The atomic unit's two slots may share a line
+  // (an LR's read lock and its hold window), but no store slot shares a line
+  // with another store slot or with an atomic slot.
+  logic lock_shared;
+
+  always_comb begin
+    lock_shared = 1'b0;
+    for (int unsigned s = 0; s < NumStLocks; s++) begin
+      for (int unsigned k = s + 1; k < NumLocks; k++) begin
+        lock_shared |= lock_valid_i[s] && lock_valid_i[k] && lock_line_i[s] == lock_line_i[k];
+      end
+    end
+  end
+
+  a_one_lock_owner :
+  assert property (disable iff (!rst_ni) !lock_shared);
 `endif
 
 endmodule
