@@ -77,10 +77,11 @@ $(OUT)/model/%.pass: model/%.m
 
 # PROTOCOL MODEL AT THREE CACHES
 # The protocol model at three caches and two lines, outside make model
-# because it runs for about half an hour. A copy in OUT sets the size and
-# drops the liveness property, whose pass rumur cannot finish at this size, so
-# the run checks the invariants, assertions and deadlock only.
-MODEL3_TIMEOUT ?= 5400
+# because it runs for over an hour on two threads. A copy in OUT sets the size
+# and drops the liveness property, whose pass rumur cannot finish at this
+# size, so the run checks the invariants, assertions, cover points and
+# deadlock only.
+MODEL3_TIMEOUT ?= 7200
 
 .PHONY: model-protocol3
 model-protocol3:

@@ -421,9 +421,10 @@ Model findings
 
 The message-level Murphi model in ``model/`` checks these rules with no error
 found at two caches and two lines, the size that ``make model`` runs. At
-three caches and two lines its search finds no error either, but it takes
-longer than five minutes and rumur cannot complete its liveness pass there, so
-that size is run by hand. Each rule the model depends on has a switch at the
+three caches and two lines its search finds no error either (``make
+model-protocol3``), but it takes longer than five minutes and rumur cannot
+complete its liveness pass there, so that target checks the invariants and
+deadlock only and is not part of ``make model``. Each rule the model depends on has a switch at the
 top of the model. With one switch turned off, the model finds the failure
 given in the table at two and at three caches, with two lines each. Every row
 is a directed test for the testbench under the name given.

@@ -3,7 +3,8 @@ bmc
 
 [options]
 mode bmc
-# Bounded: depth 8 and k-induction at depth 2 do not finish within ten minutes.
+# Bounded: depth 8 does not finish within ten minutes, and induction does not
+# close (Formal proofs, section MSHR proof depth).
 depth 7
 timeout 570
 

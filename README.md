@@ -146,9 +146,9 @@ design has no synthesis figures yet (see the known issues).
 
 ## Verification
 
-- `make test` runs 266 tests: the common cells (6), the fabric port (23), the
+- `make test` runs 269 tests: the common cells (6), the fabric port (23), the
   MSHRs (18), the state pipe (54), the store buffer (19), simulations of the
-  formal harnesses (7) and the top level (139, both builds). The top-level
+  formal harnesses (10) and the top level (139, both builds). The top-level
   testbench has a core model with a load queue, RETRY re-issue, kills, a TLB,
   a committed-store driver and an atomic driver, a home model with its
   directory and memory that follows the home's rules of the protocol chapter,
@@ -168,11 +168,20 @@ design has no synthesis figures yet (see the known issues).
 - `make model` runs the two Murphi models (`model/README.rst`). The protocol
   model covers two caches and two lines (290,612 states) and the state pipe
   model one set with the store source (8,639,504 states, about 4 minutes).
-  Both find no error.
+  Both find no error. `make model-protocol3` checks the protocol model at
+  three caches and two lines, without its liveness property, and finds no
+  error in 19,863,659 states.
 - `make formal` proves with SymbiYosys that the elastic buffer, the FIFO and
-  the credit link lose, duplicate and reorder nothing (unbounded), and that no
-  two MSHRs, queued misses or fill buffer lines hold one line (small build,
-  bounded at 7 cycles). It takes about 5 minutes and is not part of `make ci`.
+  the credit link lose, duplicate and reorder nothing, that the fabric port
+  takes every snoop and sends its SnpResp within 3 cycles while REQ and DAT
+  out get no credit, and that the store buffer keeps one open entry and one
+  lock per line and asks for each line in program order (all unbounded).
+  No two MSHRs, queued misses or fill buffer lines hold one line (small build,
+  bounded at 7 cycles). It also proves mutant m28 equivalent. The proofs,
+  their harness rules and run times are in `formal/README.rst`. It is not
+  part of `make ci`.
+- `gl_coh` asserts in every simulation that no store lock slot shares its line
+  with another lock slot (`a_one_lock_owner`). This is not proved formally.
 - `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test
   bugs, one line each) to a copy of the RTL and runs the test named in its
   row. The table holds 30 rows drawn by `scripts/mutants_draw.py` across
@@ -186,7 +195,8 @@ design has no synthesis figures yet (see the known issues).
   once with `make mutants-all`, nine are killed. Three of those (m25, m27,
   m30) survived the test first named in their rows and now name the test that
   kills them. One in the load pipe is waived with its reason (the second and
-  last waiver), and one in the flush walker survives (see the known issues).
+  last waiver), and one in the flush walker (m28) survives every test and is
+  proved equivalent by `make formal-m28`.
 
 ## Throughput analysis
 
@@ -234,8 +244,8 @@ here.
 | Owed snoop data has no time bound | Only the SnpResp must meet the 32-cycle budget. Under a flood of snoops that owe data, owed data can wait several hundred cycles for a free snoop data buffer line. |
 | The MSHRs do not check the granted state of a CompData | The protocol chapter calls M granted to a ReadShared, or S to a ReadUnique or a converted Upgrade, a protocol error. The MSHRs install what is granted. |
 | An Upgrade carries the first target's critical beat | The protocol chapter says `crit_beat` is zero on requests other than reads. The home ignores it there. |
-| The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean and the flush walker | These were added to the RTL after the model run. The state pipe chapter lists what the model leaves out. |
-| Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. Run by hand, the safety search at three caches and two lines finishes with no error at about 19.9 million states in 1,320 s, but its liveness pass does not finish. |
+| The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean, the flush walker, the install grant, the new order of the owed read-out and four-cycle locks | These were added to the RTL or the specification after the model was written, and the model was not brought up to them. The model's notes list what it leaves out. |
+| Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. `make model-protocol3` checks three caches and two lines without the liveness property, whose pass does not finish there. It found no error in 19,863,659 states (5,107 s of search on two threads). |
 | A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
 | Synthesis figures are from an earlier revision | The figures in the results predate the store buffer and the atomic unit. `make synth` on the complete RTL did not finish its technology mapping of the large build within the time available, so the timing of the store and atomic paths after synthesis is not known. The AMO's 64-bit add and compare have a stage of their own. |
@@ -244,9 +254,9 @@ here.
 | `gl_coh.sv`, `gl_mshr.sv` and `gl_l1d.sv` are past about 600 lines | Most of their length is ports and wiring between the stage and buffer modules; the decision logic is in the submodules. |
 | Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
 | A kill reaches `ld_rsp_valid_o` through logic | The specification lets a kill remove a response in its own cycle, so this output is not purely registered. The load request stop is the OR of the input buffer's stop register and the flush hold register. |
-| MSHR formal proof is bounded at 7 cycles | Induction does not close, and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
+| MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`). 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The home model's final sweep handles at most 64 lines held by the cache | It snoops every held line at once and runs out of snoop ids above that, so random tests keep their line pools small. |
 | No test checks the snoop bound with chained LR windows (design review R8) | The random atomic tests run LRs among snoops, but only the snoop-bound tests check the 32-cycle figure, and they issue no LRs. |
-| Mutant m28 survives | It removes the reset of the flush walker's step counter. The walk sets the counter to zero before its first step, and the state pipe sees the counter only while a step is offered, so no test can tell. No equivalence proof was run, and both waivers are taken. |
+| Mutant m28 is proved equivalent by `make formal-m28`, not by the mutant run | The mutant run's eqy compares the whole flush walker, and `op_o` differs while `op_valid_o` is low after a reset, so `make mutants-all` still reports m28 as not proved. The row's waiver starts with "equivalent" and names the proof. |
 | `make ci` runs 19 of the 30 mutant rows | The rows of units tested only at the top level each need a full build of the top-level testbench, about ten minutes on two cores, which would take CI past its time. `make mutants-all` runs them. |
 | No random test resets the cache with atomics in flight | The atomic driver and the reference model handle it, but no test list entry does it. |
