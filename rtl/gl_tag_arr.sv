@@ -109,23 +109,46 @@ module gl_tag_arr
 
   assign sh_rd_row_o = tag_row_t'(copy_rdata[NumPipes]);
 
+  // WRITE DECODE
+  // Every write is decoded to one enable per set and way, so each flop takes
+  // its own enable rather than a shift of the whole array by a variable index.
+  logic [NumSets-1:0] state_wr_sets;
+  logic [NumWays-1:0] state_wr_ways;
+  logic [NumSets-1:0] utag_wr_sets;
+  logic [NumWays-1:0] utag_wr_ways;
+  logic [NumPipes-1:0][NumSets-1:0] train_sets;
+  logic [NumPipes-1:0][NumWays-1:0] train_ways;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSets; s++) begin
+      state_wr_sets[s] = state_wr_i && state_wr_set_i == SetW'(s);
+      utag_wr_sets[s]  = utag_wr_i && utag_wr_set_i == SetW'(s);
+      for (int unsigned p = 0; p < NumPipes; p++) begin
+        train_sets[p][s] = utag_train_i[p] && utag_train_set_i[p] == SetW'(s);
+      end
+    end
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      state_wr_ways[w] = state_wr_way_i == WayW'(w);
+      utag_wr_ways[w]  = utag_wr_way_i == WayW'(w);
+      for (int unsigned p = 0; p < NumPipes; p++) begin
+        train_ways[p][w] = utag_train_way_i[p][WaySelW-1:0] == WaySelW'(w);
+      end
+    end
+  end
+
   // LINE STATE
   gl_moesi_e [NumSets-1:0][NumWays-1:0] state_q;
   logic      [NumSets-1:0][NumWays-1:0] owing_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < NumSets; s++) begin
-        for (int unsigned w = 0; w < NumWays; w++) begin
+  for (genvar s = 0; s < NumSets; s++) begin : g_state_set
+    for (genvar w = 0; w < NumWays; w++) begin : g_state_way
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
           state_q[s][w] <= MoesiI;
-        end
-      end
-      owing_q <= '0;
-    end else if (state_wr_i) begin
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        if (state_wr_way_i == WayW'(w)) begin
-          state_q[state_wr_set_i][w] <= state_wr_state_i;
-          owing_q[state_wr_set_i][w] <= state_wr_owing_i;
+          owing_q[s][w] <= 1'b0;
+        end else if (state_wr_sets[s] && state_wr_ways[w]) begin
+          state_q[s][w] <= state_wr_state_i;
+          owing_q[s][w] <= state_wr_owing_i;
         end
       end
     end
@@ -141,19 +164,30 @@ module gl_tag_arr
   assign coh_owing_row_o = owing_q[coh_state_set_i];
 
   // MICRO-TAGS
-  // Later assignments win: the install's hash overrides a pipe's training of
-  // the same way, and pipe 1 overrides pipe 0. The array is not reset, since
-  // a way's hash is written at its install and a way in I never predicts.
+  // The install's hash wins over a pipe's training of the same way, and pipe
+  // 1 wins over pipe 0. The array is not reset, since a way's hash is written
+  // at its install and a way in I never predicts.
   logic [NumSets-1:0][NumWays-1:0][UtagW-1:0] utag_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < NumPipes; p++) begin
-      if (utag_train_i[p]) begin
-        utag_q[utag_train_set_i[p]][utag_train_way_i[p][WaySelW-1:0]] <= utag_train_hash_i[p];
+  for (genvar s = 0; s < NumSets; s++) begin : g_utag_set
+    for (genvar w = 0; w < NumWays; w++) begin : g_utag_way
+      logic             write;
+      logic [UtagW-1:0] hash;
+
+      always_comb begin
+        write = utag_wr_sets[s] && utag_wr_ways[w];
+        hash  = utag_wr_hash_i;
+        for (int unsigned p = 0; p < NumPipes; p++) begin
+          if (!(utag_wr_sets[s] && utag_wr_ways[w]) && train_sets[p][s] && train_ways[p][w]) begin
+            write = 1'b1;
+            hash  = utag_train_hash_i[p];
+          end
+        end
       end
-    end
-    for (int unsigned w = 0; w < NumWays; w++) begin
-      if (utag_wr_i && utag_wr_way_i == WayW'(w)) utag_q[utag_wr_set_i][w] <= utag_wr_hash_i;
+
+      always_ff @(posedge clk_i) begin
+        if (write) utag_q[s][w] <= hash;
+      end
     end
   end
 
