@@ -137,7 +137,8 @@ SYNTH_CORES ?= 2
 SYNTH_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
   WORK_HOME=$(CURDIR)/$(OUT)/synth/$* NUM_CORES=$(SYNTH_CORES)
-SYNTH_FIGURES := 'cells' 'macros' 'area \(um2\)' 'worst setup slack WC \(ps\)'
+SYNTH_FIGURES := 'cells' 'flops' 'macros' 'area \(um2\)' 'worst setup slack WC \(ps\)' \
+  'synthesis time \(s\)'
 
 # The builds run one after the other, because each flow takes a few cores.
 .PHONY: synth $(BUILDS:%=synth-%)
@@ -146,18 +147,119 @@ synth:
 	  $(MAKE) --no-print-directory synth-$$build || exit 1; \
 	done
 
+# The netlist is made by its own call of the flow before the flow's synth
+# target, because the flow names the netlist and its SDC copy as two targets
+# of one rule, and a single call runs Yosys once for each.
 $(BUILDS:%=synth-%): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	rm -f $(OUT)/synth/$*/report.txt
-	$(SYNTH_FLOW) synth
+	mkdir -p $(OUT)/synth/$*
+	@start=$$(date +%s); \
+	$(SYNTH_FLOW) $(CURDIR)/$(OUT)/synth/$*/results/asap7/$*/base/1_2_yosys.v \
+	  > $(OUT)/synth/$*/synth.log 2>&1 && $(SYNTH_FLOW) synth >> $(OUT)/synth/$*/synth.log 2>&1 \
+	  || { tail -n 20 $(OUT)/synth/$*/synth.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(OUT)/synth/$*/seconds.txt
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 	  GL_REPORT=$(CURDIR)/$(OUT)/synth/$*/report.txt > $(OUT)/synth/$*/report.log 2>&1 \
 	  || { tail -n 20 $(OUT)/synth/$*/report.log; exit 1; }
+	@printf '%-28s %d\n' 'synthesis time (s)' $$(cat $(OUT)/synth/$*/seconds.txt) \
+	  >> $(OUT)/synth/$*/report.txt
 	@for figure in $(SYNTH_FIGURES); do \
 	  grep -Eq "^$$figure +-?[0-9]" $(OUT)/synth/$*/report.txt 2>/dev/null \
 	    || { echo "synth $*: the report lacks a figure for $$figure"; exit 1; }; \
 	done
 	@cat $(OUT)/synth/$*/report.txt
+
+# UNIT SYNTHESIS
+# Each unit is synthesized alone in both builds' configurations, two at a
+# time with make -j2. A unit that runs past UNIT_TIMEOUT seconds is reported
+# as not finished and fails the target.
+SYNTH_UNITS  := ld_pipe st_buf tag_arr data_arr mshr coh fab amo
+UNIT_TIMEOUT ?= 3600
+UNIT_RUNS    := $(foreach build,large small,$(SYNTH_UNITS:%=%-$(build)))
+GL_CFG_large := GlCfgLarge
+GL_CFG_small := GlCfgSmall
+
+.PHONY: synth-units $(UNIT_RUNS:%=synth-unit-%)
+synth-units: $(UNIT_RUNS:%=synth-unit-%)
+	@status=0; for run in $(UNIT_RUNS); do \
+	  report=$(OUT)/synth-units/$$run/report.txt; \
+	  if [ -f $$report ]; then \
+	    printf '%-16s' $$run; \
+	    for figure in cells flops macros 'area \(um2\)' 'worst setup slack WC \(ps\)' \
+	      'synthesis time \(s\)'; do \
+	      printf ' %12s' "$$(sed -nE "s/^$$figure +(-?[0-9.]+)$$/\1/p" $$report)"; \
+	    done; echo; \
+	  else echo "$$run: no report"; status=1; fi; \
+	done; exit $$status
+
+define UNIT_RULE
+synth-unit-$(1)-$(2): UNIT_FLOW = $$(MAKE) --no-print-directory -f $$(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$$(CURDIR)/syn/config.mk DESIGN_NAME=gl_$(1) \
+  GL_FILE_LIST=$$(CURDIR)/rtl/gl_l1d_$(2).f VERILOG_TOP_PARAMS="Cfg $$(GL_CFG_$(2))" \
+  WORK_HOME=$$(CURDIR)/$$(OUT)/synth-units/$(1)-$(2) NUM_CORES=1
+synth-unit-$(1)-$(2): SYNTH_NETLIST = $$(CURDIR)/$$(OUT)/synth-units/$(1)-$(2)/results/asap7/gl_$(1)/base/1_2_yosys.v
+synth-unit-$(1)-$(2):
+	@test -n "$$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	rm -rf $$(OUT)/synth-units/$(1)-$(2)
+	mkdir -p $$(OUT)/synth-units/$(1)-$(2)
+	@start=$$$$(date +%s); \
+	timeout -k 30 $$(UNIT_TIMEOUT) sh -c '$$(UNIT_FLOW) $$(SYNTH_NETLIST) && $$(UNIT_FLOW) synth' \
+	  > $$(OUT)/synth-units/$(1)-$(2)/synth.log 2>&1; \
+	result=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
+	if [ $$$$result -eq 124 ]; then \
+	  echo "synth $(1)-$(2): did not finish in $$(UNIT_TIMEOUT) s"; exit 1; fi; \
+	if [ $$$$result -ne 0 ]; then tail -n 20 $$(OUT)/synth-units/$(1)-$(2)/synth.log; \
+	  echo "synth $(1)-$(2): failed after $$$$seconds s"; exit 1; fi; \
+	$$(UNIT_FLOW) run RUN_SCRIPT=$$(CURDIR)/syn/report.tcl GL_PATH_COUNT=4 \
+	  GL_REPORT=$$(CURDIR)/$$(OUT)/synth-units/$(1)-$(2)/report.txt \
+	  > $$(OUT)/synth-units/$(1)-$(2)/report.log 2>&1 \
+	  || { tail -n 20 $$(OUT)/synth-units/$(1)-$(2)/report.log; exit 1; }; \
+	printf '%-28s %d\n' 'synthesis time (s)' $$$$seconds >> $$(OUT)/synth-units/$(1)-$(2)/report.txt; \
+	echo "synth $(1)-$(2): done in $$$$seconds s"
+endef
+
+$(foreach build,large small,$(foreach unit,$(SYNTH_UNITS),$(eval $(call UNIT_RULE,$(unit),$(build)))))
+
+# LAYOUT
+# Both builds are past 40,000 cells, so the layout goes unit by unit, each
+# unit with its own macros, from the same config.mk and SDC as synthesis. The
+# units run one after the other, because a layout takes several GB and cores.
+# scripts/pnr_check.py fails a unit whose report lacks a figure, has a line it
+# does not understand, or shows an unrouted net, a router DRC violation, or
+# negative setup or hold slack at WC or BC.
+PNR_UNITS ?= ld_pipe-small
+PNR_CORES ?= 2
+
+.PHONY: pnr $(UNIT_RUNS:%=pnr-unit-%)
+pnr:
+	@status=0; for run in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$run || status=1; \
+	done; \
+	scripts/pnr_check.py $(PNR_UNITS:%=$(OUT)/pnr/%/report.txt) || status=1; \
+	exit $$status
+
+$(UNIT_RUNS:%=pnr-unit-%): pnr-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(OUT)/pnr/$*
+	mkdir -p $(OUT)/pnr/$*
+	@unit=$(word 1,$(subst -, ,$*)); build=$(word 2,$(subst -, ,$*)); \
+	flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=gl_$$unit \
+	  GL_FILE_LIST=$(CURDIR)/rtl/gl_l1d_$$build.f \
+	  WORK_HOME=$(CURDIR)/$(OUT)/pnr/$* NUM_CORES=$(PNR_CORES)"; \
+	if [ $$build = large ]; then cfg=GlCfgLarge; else cfg=GlCfgSmall; fi; \
+	start=$$(date +%s); \
+	$$flow VERILOG_TOP_PARAMS="Cfg $$cfg" \
+	  $(CURDIR)/$(OUT)/pnr/$*/results/asap7/gl_$$unit/base/1_2_yosys.v \
+	  > $(OUT)/pnr/$*/flow.log 2>&1 \
+	  && $$flow VERILOG_TOP_PARAMS="Cfg $$cfg" finish >> $(OUT)/pnr/$*/flow.log 2>&1 \
+	  || { tail -n 30 $(OUT)/pnr/$*/flow.log; echo "pnr $*: the flow failed"; exit 1; }; \
+	seconds=$$(( $$(date +%s) - start )); \
+	$$flow run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	  GL_REPORT=$(CURDIR)/$(OUT)/pnr/$*/report.txt > $(OUT)/pnr/$*/report.log 2>&1 \
+	  || { tail -n 20 $(OUT)/pnr/$*/report.log; exit 1; }; \
+	echo "pnr $*: flow done in $$seconds s"
 
 clean:
 	rm -rf $(OUT)

@@ -20,6 +20,14 @@ export SYNTH_HDL_FRONTEND = slang
 # encoding written in the RTL.
 export SYNTH_ARGS = -noabc -nofsm
 
+# The build tops are synthesized with their hierarchy kept, so that ABC maps
+# each module on its own. Flat, the large build gives ABC over 300,000 gates
+# in one netlist, which it had not mapped after hours. Modules under the
+# platform's SYNTH_MINIMUM_KEEP_SIZE are still flattened into their parents.
+ifneq ($(filter gl_l1d_large gl_l1d_small,$(DESIGN_NAME)),)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # Left empty so that adders go through ABC with the rest of the logic rather
 # than onto the platform's full-adder cells.
 export ADDER_MAP_FILE =

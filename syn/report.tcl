@@ -51,6 +51,7 @@ proc bus_name { pin } {
 
 # CELLS, MACROS AND AREA
 set cell_count 0
+set flop_count 0
 set macro_count 0
 set logic_area 0.0
 set macro_area 0.0
@@ -72,6 +73,9 @@ foreach inst [[ord::get_db_block] getInsts] {
     set macro_area [expr {$macro_area + $lib_area($ref)}]
   } else {
     set logic_area [expr {$logic_area + $lib_area($ref)}]
+    if { [$master isSequential] } {
+      incr flop_count
+    }
   }
 }
 
@@ -90,6 +94,18 @@ foreach path_end [find_timing_paths -corner $corner -path_delay max \
   }
 }
 
+# The kill path to the load response valid has its own budget in the SDC.
+set kill_slack ""
+set kill_from [get_ports -quiet {ld_kill_valid_i ld_kill_i*}]
+set kill_to [get_ports -quiet {ld_rsp_valid_o*}]
+if { [llength $kill_from] > 0 && [llength $kill_to] > 0 } {
+  set kill_paths [find_timing_paths -corner $corner -path_delay max -from $kill_from -to $kill_to]
+  if { [llength $kill_paths] == 0 } {
+    error "no constrained path from the kill to ld_rsp_valid_o"
+  }
+  set kill_slack [get_property [lindex $kill_paths 0] slack]
+}
+
 # OpenSTA puts a path in every group it matches, so the clock group holds
 # the register paths and the others are filtered by their ends below.
 group_path -name in2out -from [all_inputs] -to [all_outputs]
@@ -101,11 +117,15 @@ set out [open $::env(GL_REPORT) w]
 puts $out [format "%-28s %s" "design" $::env(DESIGN_NAME)]
 puts $out [format "%-28s %.0f" "clock period (ps)" [get_property [get_clocks clk] period]]
 puts $out [format "%-28s %d" "cells" $cell_count]
+puts $out [format "%-28s %d" "flops" $flop_count]
 puts $out [format "%-28s %d" "macros" $macro_count]
 puts $out [format "%-28s %.1f" "area (um2)" [expr {$logic_area + $macro_area}]]
 puts $out [format "%-28s %.1f" "macro area (um2)" $macro_area]
 puts $out [format "%-28s %.1f" "worst setup slack WC (ps)" $worst_slack]
 puts $out [format "%-28s %d" "failing endpoints WC" $failing]
+if { $kill_slack != "" } {
+  puts $out [format "%-28s %.1f" "kill to rsp valid slack WC" $kill_slack]
+}
 
 foreach {class group} {reg2reg clk in2reg in2reg reg2out reg2out in2out in2out} {
   puts $out ""
