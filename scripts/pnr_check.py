@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+
+import re
+import sys
+from pathlib import Path
+
+# FIELDS
+# Every field must appear exactly once. A limit of None is only shown.
+FIELDS = {
+    "design": None,
+    "clock period (ps)": None,
+    "cells": None,
+    "macros": None,
+    "die width (um)": None,
+    "die height (um)": None,
+    "routed nets": None,
+    "unrouted nets": ("max", 0),
+    "router drc violations": ("max", 0),
+    "setup slack WC (ps)": ("min", 0.0),
+    "hold slack WC (ps)": ("min", 0.0),
+    "setup slack BC (ps)": ("min", 0.0),
+    "hold slack BC (ps)": ("min", 0.0),
+}
+CLOCK_PERIOD = 2604.0
+LINE = re.compile(r"^(?P<name>[a-zA-Z][a-zA-Z ()]*?) {2,}(?P<value>\S+)$")
+
+
+def check(path):
+    """Return the problems found in one report."""
+    problems = []
+    if not path.is_file():
+        return [f"{path}: no report"]
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        match = LINE.match(line)
+        if not match or match["name"] not in FIELDS:
+            problems.append(f"{path}:{number}: line not understood: {line!r}")
+            continue
+        if match["name"] in values:
+            problems.append(f"{path}:{number}: {match['name']} given twice")
+        values[match["name"]] = match["value"]
+
+    for name, limit in FIELDS.items():
+        if name not in values:
+            problems.append(f"{path}: no {name}")
+            continue
+        if name == "design":
+            continue
+        try:
+            value = float(values[name])
+        except ValueError:
+            problems.append(f"{path}: {name} is not a number: {values[name]!r}")
+            continue
+        if name == "clock period (ps)" and value != CLOCK_PERIOD:
+            problems.append(f"{path}: clock period {value} ps, not {CLOCK_PERIOD}")
+        if limit is None:
+            continue
+        kind, bound = limit
+        if (kind == "max" and value > bound) or (kind == "min" and value < bound):
+            problems.append(f"{path}: {name} is {values[name]}")
+    return problems
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: pnr_check.py REPORT...", file=sys.stderr)
+        return 2
+    failed = False
+    for name in sys.argv[1:]:
+        problems = check(Path(name))
+        if problems:
+            failed = True
+            print(f"FAIL  {name}")
+            for problem in problems:
+                print(f"    {problem}")
+        else:
+            print(f"PASS  {name}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
