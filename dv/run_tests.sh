@@ -12,6 +12,16 @@ log_dir=$out/tests
 known_file=dv/known_failures.txt
 mkdir -p "$log_dir"
 
+# COVERAGE
+# With COVERAGE=1 every image is built with coverage counters and every test
+# writes its counts under $cover_dir/<test>, where make coverage reads them. A
+# test that passes without writing them fails. The proof harness simulations
+# are built by the formal Makefile without counters and write none.
+coverage=${COVERAGE:-0}
+cover_dir=$out/coverage
+uncounted_lists=" dv/formal/tests.list "
+[[ $coverage == 1 && -z $pattern ]] && rm -rf "$cover_dir"
+
 # Variables of a calling make would override the per-folder OUT below.
 unset OUT BUILD MAKEFLAGS MFLAGS MAKELEVEL MAKEOVERRIDES
 
@@ -27,6 +37,7 @@ fi
 # TEST LIST
 names=()
 commands=()
+counted=()
 declare -A seen=()
 for list in dv/*/tests.list; do
   [[ -f $list ]] || continue
@@ -51,6 +62,11 @@ for list in dv/*/tests.list; do
     fi
     names+=("$name")
     commands+=("$command")
+    if [[ $coverage == 1 && $uncounted_lists != *" $list "* ]]; then
+      counted+=(1)
+    else
+      counted+=(0)
+    fi
   done < "$list"
 done
 
@@ -73,6 +89,7 @@ declare -A image_of_command=()
 
 folder_env() {
   [[ -n $1 ]] && echo "OUT=$out/$1" "BUILD=$out/$1"
+  echo "COVERAGE=$coverage"
 }
 
 for i in "${!names[@]}"; do
@@ -138,8 +155,8 @@ run_batch() {
 }
 
 launch() {
-  local folder=$1 command=$2 log=$3
-  env $(folder_env "$folder") timeout -k 10 "$timeout_s" bash -c "$command" > "$log" 2>&1 < /dev/null &
+  local folder=$1 command=$2 log=$3 counts=${4:-}
+  env $(folder_env "$folder") ${counts:+COVER_DIR=$counts} timeout -k 10 "$timeout_s" bash -c "$command" > "$log" 2>&1 < /dev/null &
 }
 
 trap 'kill ${!job_index[*]} 2> /dev/null; exit 130' INT TERM
@@ -196,7 +213,13 @@ run_batch image $((jobs > 1 ? jobs / 2 : 1)) "${image_order[@]}"
 
 # A test passes with exit status 0 and some output.
 launch_test() {
-  launch "${folders[$1]}" "${commands[$1]}" "$log_dir/${names[$1]}.log"
+  local counts=""
+  if [[ ${counted[$1]} == 1 ]]; then
+    counts=$cover_dir/${names[$1]}
+    rm -rf "$counts"
+    mkdir -p "$counts"
+  fi
+  launch "${folders[$1]}" "${commands[$1]}" "$log_dir/${names[$1]}.log" "$counts"
 }
 
 finish_test() {
@@ -206,6 +229,10 @@ finish_test() {
   if [[ $status -eq 0 && ! -s $log ]]; then
     status=1
     why="no output"
+  elif [[ $status -eq 0 && ${counted[i]} == 1 ]] \
+    && ! compgen -G "$cover_dir/${names[i]}/*.dat" > /dev/null; then
+    status=1
+    why="no coverage counts in $cover_dir/${names[i]}"
   fi
   report "${names[i]}" "$status" "$took" "$log" "$why"
 }

@@ -11,20 +11,29 @@ RTL     := $(addprefix $(ROOT)/rtl/,gl_pkg.sv gl_coh_pkg.sv gl_eb.sv gl_fifo.sv 
              gl_coh_decide.sv gl_coh_write.sv gl_coh_maint.sv gl_coh_result.sv gl_coh.sv)
 TB      := gl_coh_tb.sv
 DEFS    := $(if $(filter small,$(CFG)),+define+GL_CFG_SMALL,)
-BIN     := $(OUT)/$(CFG)/Vgl_coh_tb
+
+# COVERAGE=1 builds a separate image with coverage counters, and every run
+# writes its counts to a file of its own under COVER_DIR.
+COVERAGE    ?= 0
+COVER_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVER_FILE   = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVER_DIR)/$(1).dat)
+COVER_DIR   ?= $(OUT)/$(CFG)/coverage
+IMAGE       := $(OUT)/$(CFG)$(if $(filter 1,$(COVERAGE)),_cov)
+BIN     := $(IMAGE)/Vgl_coh_tb
 
 .PHONY: build run
 build: $(BIN)
 
 $(BIN): $(RTL) $(TB) gl_coh_tests.svh gl_coh_tb_amo.svh Makefile
-	mkdir -p $(OUT)/$(CFG)
-	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
+	mkdir -p $(IMAGE)
+	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 $(COVER_FLAGS) \
 	  --x-assign unique --x-initial unique $(DEFS) -I$(CURDIR) \
-	  --Mdir $(OUT)/$(CFG)/obj --top-module gl_coh_tb -o $(BIN) $(RTL) $(TB) \
-	  > $(OUT)/$(CFG)/build.log 2>&1 || { cat $(OUT)/$(CFG)/build.log; exit 1; }
+	  --Mdir $(IMAGE)/obj --top-module gl_coh_tb -o $(BIN) $(RTL) $(TB) \
+	  > $(IMAGE)/build.log 2>&1 || { cat $(IMAGE)/build.log; exit 1; }
 
 # a run passes only with a clean exit and the testbench's own verdict
 run: build
 	$(BIN) +test=$(TEST) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(ARGS) \
-	  | tee $(OUT)/$(CFG)/$(TEST)_$(SEED).log; \
-	  status=$${PIPESTATUS[0]}; [ $$status -eq 0 ] && grep -q "TEST PASSED" $(OUT)/$(CFG)/$(TEST)_$(SEED).log
+	  $(call COVER_FILE,$(TEST)_$(SEED)) \
+	  | tee $(IMAGE)/$(TEST)_$(SEED).log; \
+	  status=$${PIPESTATUS[0]}; [ $$status -eq 0 ] && grep -q "TEST PASSED" $(IMAGE)/$(TEST)_$(SEED).log
