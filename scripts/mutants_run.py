@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import Future, ThreadPoolExecutor
 from pathlib import Path
@@ -16,8 +17,15 @@ from pathlib import Path
 sys.dont_write_bytecode = True
 from mutants_draw import CELLS, ROOT, TABLE, read_table, unit_files
 
-BUILD_TIMEOUT = 600
+BUILD_TIMEOUT = 1200
 MAX_WAIVERS = 2
+
+# Mutant images are compiled at this C++ optimization level, and through
+# ccache when it is installed. Modules are not inlined, so that Verilator
+# writes the C++ of each module apart and the copies of the repository differ
+# only in the files of the mutated module.
+MUTANT_OPT = os.environ.get("MUTANT_OPT", "-O0")
+MUTANT_VFLAGS = "-fno-inline --output-groups 0"
 
 
 # TEST LISTS
@@ -58,17 +66,29 @@ def build_command(command):
 
 
 # COPIES
-def clean_env():
+def clean_env(work=None):
     """The environment without the calling make's variables. A unit Makefile
     takes OUT from the environment, and a shared OUT would let the mutants
-    overwrite each other's builds."""
+    overwrite each other's builds. With work given, it also sets the compiler
+    cache and optimization level of the mutant images."""
     env = dict(os.environ)
     flags = env.get("MAKEFLAGS", "").split(" -- ", 1)
-    names = {"OUT", "MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"}
+    names = {"OUT", "MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "COVERAGE"}
     if len(flags) == 2:
         names |= {word.split("=", 1)[0].rstrip(":+?") for word in flags[1].split() if "=" in word}
     for name in names:
         env.pop(name, None)
+    if work is not None:
+        env["OPT"] = MUTANT_OPT
+        env["VERILATOR_EXTRA"] = MUTANT_VFLAGS
+        if shutil.which("ccache"):
+            env["OBJCACHE"] = "ccache"
+            env["CCACHE_DIR"] = str((work / "ccache").resolve())
+            env["CCACHE_BASEDIR"] = str(work.resolve())
+            env["CCACHE_NOHASHDIR"] = "true"
+            env["CCACHE_MAXSIZE"] = "4G"
+            # the precompiled header is rebuilt in every copy
+            env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
     return env
 
 
@@ -108,14 +128,14 @@ def apply_mutant(folder, row):
     return note
 
 
-def run(command, folder, log, timeout):
+def run(command, folder, log, timeout, work=None):
     """Run a command in its own process group, so a time-out ends all of it."""
     start = time.monotonic()
     with log.open("a") as output:
         output.write(f"$ {command}\n")
         output.flush()
         process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=output,
-                                   stderr=subprocess.STDOUT, env=clean_env(),
+                                   stderr=subprocess.STDOUT, env=clean_env(work),
                                    start_new_session=True)
         try:
             status = process.wait(timeout=timeout)
@@ -124,6 +144,31 @@ def run(command, folder, log, timeout):
             process.wait()
             status = None
     return status, time.monotonic() - start
+
+
+# The first build of each image fills the compiler cache alone, and the other
+# copies of that image wait for it, so they compile only what differs.
+first_builds = {}
+first_builds_lock = threading.Lock()
+
+
+class first_build:
+    def __init__(self, build):
+        build = " ".join(word for word in shlex.split(build)
+                         if not word.startswith(("SEED=", "ARGS=")))
+        with first_builds_lock:
+            self.done = first_builds.get(build)
+            self.first = self.done is None
+            if self.first:
+                self.done = first_builds[build] = threading.Event()
+
+    def __enter__(self):
+        if not self.first:
+            self.done.wait()
+
+    def __exit__(self, *details):
+        if self.first:
+            self.done.set()
 
 
 def attempt(source, work, name, test, command, mutant, limit):
@@ -142,14 +187,15 @@ def attempt(source, work, name, test, command, mutant, limit):
     build = build_command(command)
     if build is None:
         return "cannot run", f"test {test} is not a make command", 0.0
-    status, _ = run(build, folder, log, BUILD_TIMEOUT)
+    with first_build(build):
+        status, _ = run(build, folder, log, BUILD_TIMEOUT, work)
     if status != 0:
         return "does not build", note, 0.0
 
     timeout = limit()
     if timeout is None:
         return "not run", f"test {test} fails without a mutant", 0.0
-    status, seconds = run(command, folder, log, timeout)
+    status, seconds = run(command, folder, log, timeout, work)
     if status is None:
         return "timeout", note, seconds
     if mutant is None:
