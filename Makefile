@@ -16,13 +16,17 @@ MODEL_THREADS ?= 4
 all: ci
 
 # Every target runs even when an earlier one fails, and ci fails if any did.
+# coverage reads the counts that test leaves, so it follows test. The start
+# and end lines mark each target's part of the log for .ci/run.
+CI_TARGETS := lint test elab coverage formal mutants
+
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory -k lint || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	$(MAKE) --no-print-directory -k elab || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
-	exit $$status
+	@status=0; for target in $(CI_TARGETS); do \
+	  echo "ci: $$target started"; start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k $$target; result=$$?; \
+	  echo "ci: $$target ended with status $$result after $$(( $$(date +%s) - start )) s"; \
+	  [ $$result -eq 0 ] || status=1; \
+	done; exit $$status
 
 # LINT
 # Each build is linted twice by each tool: as simulated, with the assertions,
@@ -39,14 +43,27 @@ $(BUILDS:%=lint-%): lint-%:
 	  --top-module $*
 	$(SLANG) -q -Wextra -Werror -f rtl/$*.f --top $*
 	$(SLANG) -q -Wextra -Werror -DSYNTHESIS syn/gl_fakeram_bb.sv -f rtl/$*.f --top $*
+	@echo "lint $*: clean in Verilator and slang, simulated and synthesized"
 
 # TESTS
 # Tests run in parallel, one per core unless TEST_JOBS says otherwise. Their
-# images and logs go under OUT.
+# images and logs go under OUT. The images carry coverage counters unless
+# COVERAGE=0, and every test writes its counts under OUT/coverage. TESTS is a
+# regular expression of test names, all tests when empty.
 TEST_JOBS ?= $(shell nproc)
+COVERAGE  ?= 1
+TESTS     ?=
 
 test:
-	TEST_JOBS=$(TEST_JOBS) OUT=$(abspath $(OUT)) dv/run_tests.sh
+	COVERAGE=$(COVERAGE) TEST_JOBS=$(TEST_JOBS) OUT=$(abspath $(OUT)) dv/run_tests.sh '$(TESTS)'
+
+# COVERAGE
+# Merges the counts of the last make test and checks lines, branches and the
+# cover points of dv/cover. Exclusions and their reasons are in
+# dv/cover/exclusions.tsv.
+.PHONY: coverage
+coverage:
+	scripts/coverage_report.py --counts $(OUT)/coverage --tests '$(TESTS)'
 
 # ELABORATION
 elab: $(BUILDS:%=elab-%)
@@ -111,22 +128,17 @@ format-check:
 	done; exit $$status
 
 # MUTANTS
-# A unit's rows run once its own tests pass; see dv/mutants/table.tsv. The
-# units in MUTANT_UNITS_TOP are tested only at the top level, so each of their
-# rows builds the whole top-level testbench, about ten minutes on two cores.
-# make ci runs the rows of the units with testbenches of their own, and
-# make mutants-all runs every row.
-MUTANT_UNITS     ?= cells mshr fab coh st_buf
-MUTANT_UNITS_TOP := ld_pipe tag_arr data_arr amo
-MUTANT_JOBS      ?= 2
+# Every row of dv/mutants/table.tsv runs against its test in a copy of the
+# repository. The rows of the load pipe, tag array, data array and atomic unit
+# each build the top-level testbench. Those images are compiled at -O0 and
+# through ccache, which the first build of each image fills, so a mutant
+# recompiles only the generated C++ that its change touches.
+MUTANT_UNITS ?= cells mshr fab coh st_buf ld_pipe tag_arr data_arr amo
+MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) / 2 > 1 ? $$(nproc) / 2 : 1 )))
 
-.PHONY: mutants mutants-all
+.PHONY: mutants
 mutants:
 	scripts/mutants_run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --work $(OUT)/mutants
-
-mutants-all:
-	scripts/mutants_run.py --units "$(MUTANT_UNITS) $(MUTANT_UNITS_TOP)" --jobs $(MUTANT_JOBS) \
-	  --work $(OUT)/mutants
 
 # SYNTHESIS
 # Each build goes through the OpenROAD flow's synthesis for ASAP7, and
