@@ -166,13 +166,14 @@ def main():
     for fields, count in read_counts(merged):
         kind = fields.get("t")
         if kind in ("user", "covergroup"):
-            module = fields.get("page", "").split("/", 1)[-1]
+            source = Path(fields.get("f", ""))
+            if source.parent.name != "cover":
+                continue
             if kind == "user":
-                label = f"{module}.{fields.get('o', '')}"
+                label = f"{source.stem}.{fields.get('o', '')}"
             else:
-                label = f"{module}.{fields.get('h', '')}"
-            if module.startswith("gl_cover"):
-                cover_points[label] += count
+                label = f"{source.stem}.{fields.get('h', '')}"
+            cover_points[label] += count
             continue
         name = rtl_name(fields.get("f", ""))
         if name is None:

@@ -3,11 +3,23 @@ module gl_cover_decide
   import gl_pkg::*;
   import gl_coh_pkg::*;
 #(
-  parameter int unsigned NumVb = 2
+  parameter int unsigned NumVb   = 2,
+  parameter int unsigned NumMshr = 8
 ) (
   input logic clk_i,
   input logic rst_ni
 );
+
+  // FIRST RESET
+  // The flops of the cache start from random values, so nothing is counted
+  // before the first reset has ended.
+  logic released;
+  logic counting;
+
+  initial released = 1'b0;
+  always @(posedge rst_ni) released = 1'b1;
+
+  assign counting = rst_ni && released;
 
   // CONDITION OF THE LINE
   logic snoop;
@@ -24,8 +36,7 @@ module gl_cover_decide
   logic victim;
   logic clean_pin_m;
   logic clean_pin_o;
-  logic stale_entry;
-  logic stale_match;
+  logic converted_match;
   logic absent;
 
   assign snoop = gl_coh_decide.t1_q.kind == OpSnoop;
@@ -35,19 +46,20 @@ module gl_cover_decide
   assign unique_snoop = gl_coh_decide.t1_q.snp == SnpUnique;
   assign invalid = gl_coh_decide.t1_q.snp == SnpInvalid;
 
-  // The stale match repeats the lookup's victim buffer compare without the live qualifier.
+  // An Upgrade that a snoop converted waits for CompData with its op still
+  // Upgrade, and nothing else in the MSHRs marks it.
   always_comb begin
-    stale_match = 1'b0;
-    for (int unsigned v = 0; v < NumVb; v++) begin
-      stale_match |= gl_coh_decide.vb_valid_i[v] && !gl_coh_decide.vb_live_i[v]
-          && gl_coh_decide.vb_line_i[v] == gl_coh_decide.t1_q.line;
+    converted_match = 1'b0;
+    for (int unsigned m = 0; m < NumMshr; m++) begin
+      converted_match |= gl_coh_decide.mshr_valid_i[m]
+          && gl_coh_decide.mshr_line_i[m] == gl_coh_decide.t1_q.line
+          && gl_l1d.u_mshr.u_entry.wait_data_o[m] && gl_l1d.u_mshr.u_entry.op_o[m] == ReqUpgrade;
     end
   end
 
   assign absent = !gl_coh_decide.hit && !gl_coh_decide.fb_hit && !gl_coh_decide.vb_hit;
-  assign read_wait = absent && gl_coh_decide.mshr_hit && !gl_coh_decide.upg_hit;
-  assign converted = absent && gl_coh_decide.upg_hit;
-  assign stale_entry = absent && stale_match;
+  assign read_wait = absent && gl_coh_decide.mshr_hit && !gl_coh_decide.upg_hit && !converted_match;
+  assign converted = absent && converted_match;
   assign install_wait = !gl_coh_decide.hit && gl_coh_decide.fb_hit;
   assign victim = !gl_coh_decide.hit && !gl_coh_decide.fb_hit && gl_coh_decide.vb_hit;
   assign upgrade_s = gl_coh_decide.hit && gl_coh_decide.upg_hit
@@ -82,20 +94,21 @@ module gl_cover_decide
   // COVER POINTS
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!counting);
 
-  // A correct home never sends SnpInvalid to a line in M, so clean pin in M
-  // has no SnpInvalid point.
+  // Some pairs have no point, because the home's grant rules of the protocol
+  // chapter never send them. A line in S gets only SnpInvalid, so an Upgrade
+  // from S meets no SnpShared or SnpUnique. SnpInvalid reaches only lines in
+  // S or O, so it meets neither a clean pin in M nor a hold window or store
+  // lock, which need E or M. A stale victim entry has no snoop, because the snoop that
+  // made it stale removed the cache as holder, and loads and stores to the
+  // line wait while the entry exists.
   c_read_wait_shared :
   cover property (decided && read_wait && shared);
   c_read_wait_unique :
   cover property (decided && read_wait && unique_snoop);
   c_read_wait_invalid :
   cover property (decided && read_wait && invalid);
-  c_upgrade_s_shared :
-  cover property (decided && upgrade_s && shared);
-  c_upgrade_s_unique :
-  cover property (decided && upgrade_s && unique_snoop);
   c_upgrade_s_invalid :
   cover property (decided && upgrade_s && invalid);
   c_upgrade_o_shared :
@@ -132,18 +145,10 @@ module gl_cover_decide
   cover property (decided && clean_pin_o && unique_snoop);
   c_clean_pin_o_invalid :
   cover property (decided && clean_pin_o && invalid);
-  c_stale_entry_shared :
-  cover property (decided && stale_entry && shared);
-  c_stale_entry_unique :
-  cover property (decided && stale_entry && unique_snoop);
-  c_stale_entry_invalid :
-  cover property (decided && stale_entry && invalid);
   c_window_shared :
   cover property (parked && shared);
   c_window_unique :
   cover property (parked && unique_snoop);
-  c_window_invalid :
-  cover property (parked && invalid);
 
   // use case 5: an Upgrade that a snoop turns into a ReadUnique
   c_upgrade_converted :
@@ -187,7 +192,8 @@ module gl_cover_decide
 endmodule
 
 bind gl_coh_decide gl_cover_decide #(
-  .NumVb(NumVb)
+  .NumVb  (NumVb),
+  .NumMshr(NumMshr)
 ) u_cover_decide (
   .clk_i (clk_i),
   .rst_ni(rst_ni)

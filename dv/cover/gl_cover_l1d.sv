@@ -11,6 +11,17 @@ module gl_cover_l1d
   input logic rst_ni
 );
 
+  // FIRST RESET
+  // The flops of the cache start from random values, so nothing is counted
+  // before the first reset has ended.
+  logic released;
+  logic counting;
+
+  initial released = 1'b0;
+  always @(posedge rst_ni) released = 1'b1;
+
+  assign counting = rst_ni && released;
+
   // FULL QUEUES
   logic mshrs_full;
   logic fill_buffer_full;
@@ -41,6 +52,28 @@ module gl_cover_l1d
   end
 
   assign amo_error = gl_l1d.amo_rsp_valid_o && gl_l1d.amo_rsp_o.status == LdError;
+
+  // The testbench turns assertions off around the stray flit of its protocol
+  // error test, which stops cover properties too, so the sticky error causes
+  // are sampled by a covergroup.
+  logic error_protocol;
+  logic error_fill;
+  logic error_lost_store;
+  logic error_misaligned;
+
+  assign error_protocol = counting && gl_l1d.u_regs.err_set[gl_l1d.u_regs.CauseProto];
+  assign error_fill = counting && gl_l1d.u_regs.err_set[gl_l1d.u_regs.CauseFill];
+  assign error_lost_store = counting && gl_l1d.u_regs.err_set[gl_l1d.u_regs.CauseLost];
+  assign error_misaligned = counting && gl_l1d.u_regs.err_set[gl_l1d.u_regs.CauseMisaligned];
+
+  covergroup error_cg @(posedge clk_i);
+    protocol: coverpoint error_protocol {bins set = {1'b1};}
+    fill: coverpoint error_fill {bins set = {1'b1};}
+    lost_store: coverpoint error_lost_store {bins set = {1'b1};}
+    misaligned: coverpoint error_misaligned {bins set = {1'b1};}
+  endgroup
+
+  error_cg errors = new;
 
   // RARE ORDERINGS
   logic reservation_snooped;
@@ -87,93 +120,85 @@ module gl_cover_l1d
   endclocking
 
   c_mshrs_full :
-  cover property (disable iff (!rst_ni) mshrs_full);
+  cover property (disable iff (!counting) mshrs_full);
   c_store_buffer_full :
-  cover property (disable iff (!rst_ni) gl_l1d.u_st_buf.full);
+  cover property (disable iff (!counting) gl_l1d.u_st_buf.full);
   c_fill_buffer_full :
-  cover property (disable iff (!rst_ni) fill_buffer_full);
+  cover property (disable iff (!counting) fill_buffer_full);
   c_victim_buffer_full :
-  cover property (disable iff (!rst_ni) victim_buffer_full);
+  cover property (disable iff (!counting) victim_buffer_full);
 
   c_lr_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoLr && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoLr && !amo_dword);
   c_lr_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoLr && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoLr && amo_dword);
   c_sc_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoSc && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoSc && !amo_dword);
   c_sc_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoSc && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoSc && amo_dword);
   c_swap_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoSwap && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoSwap && !amo_dword);
   c_swap_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoSwap && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoSwap && amo_dword);
   c_add_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoAdd && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoAdd && !amo_dword);
   c_add_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoAdd && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoAdd && amo_dword);
   c_and_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoAnd && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoAnd && !amo_dword);
   c_and_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoAnd && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoAnd && amo_dword);
   c_or_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoOr && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoOr && !amo_dword);
   c_or_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoOr && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoOr && amo_dword);
   c_xor_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoXor && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoXor && !amo_dword);
   c_xor_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoXor && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoXor && amo_dword);
   c_min_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoMin && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoMin && !amo_dword);
   c_min_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoMin && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoMin && amo_dword);
   c_max_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoMax && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoMax && !amo_dword);
   c_max_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoMax && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoMax && amo_dword);
   c_minu_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoMinu && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoMinu && !amo_dword);
   c_minu_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoMinu && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoMinu && amo_dword);
   c_maxu_w :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoMaxu && !amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoMaxu && !amo_dword);
   c_maxu_d :
-  cover property (disable iff (!rst_ni) amo_fire && amo_op == AmoMaxu && amo_dword);
+  cover property (disable iff (!counting) amo_fire && amo_op == AmoMaxu && amo_dword);
 
-  c_error_protocol :
-  cover property (disable iff (!rst_ni) gl_l1d.u_regs.err_set[gl_l1d.u_regs.CauseProto]);
-  c_error_fill :
-  cover property (disable iff (!rst_ni) gl_l1d.u_regs.err_set[gl_l1d.u_regs.CauseFill]);
-  c_error_lost_store :
-  cover property (disable iff (!rst_ni) gl_l1d.u_regs.err_set[gl_l1d.u_regs.CauseLost]);
-  c_error_misaligned :
-  cover property (disable iff (!rst_ni) gl_l1d.u_regs.err_set[gl_l1d.u_regs.CauseMisaligned]);
   c_error_load_response :
-  cover property (disable iff (!rst_ni) ld_error);
+  cover property (disable iff (!counting) ld_error);
   c_error_amo_response :
-  cover property (disable iff (!rst_ni) amo_error);
+  cover property (disable iff (!counting) amo_error);
 
   c_reservation_snooped :
-  cover property (disable iff (!rst_ni) reservation_snooped);
+  cover property (disable iff (!counting) reservation_snooped);
   c_kill_in_flight :
-  cover property (disable iff (!rst_ni) kill_in_flight);
+  cover property (disable iff (!counting) kill_in_flight);
   c_flush_with_misses :
-  cover property (disable iff (!rst_ni) gl_l1d.flush_start && |gl_l1d.mshr_valid);
+  cover property (disable iff (!counting) gl_l1d.flush_start && |gl_l1d.mshr_valid);
 
   c_reset_mshrs_full :
-  cover property (!rst_ni && mshrs_full_q);
+  cover property (released && !rst_ni && mshrs_full_q);
   c_reset_misses :
-  cover property (!rst_ni && miss_busy_q);
+  cover property (released && !rst_ni && miss_busy_q);
   c_reset_stores :
-  cover property (!rst_ni && store_busy_q);
+  cover property (released && !rst_ni && store_busy_q);
   c_reset_atomic :
-  cover property (!rst_ni && amo_busy_q);
+  cover property (released && !rst_ni && amo_busy_q);
   c_reset_flush :
-  cover property (!rst_ni && flush_busy_q);
+  cover property (released && !rst_ni && flush_busy_q);
   c_reset_victims :
-  cover property (!rst_ni && victim_busy_q);
+  cover property (released && !rst_ni && victim_busy_q);
   c_reset_snoop :
-  cover property (!rst_ni && snoop_busy_q);
+  cover property (released && !rst_ni && snoop_busy_q);
 
 endmodule
 
