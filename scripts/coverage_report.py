@@ -95,8 +95,8 @@ def read_exclusions(path):
             raise SystemExit(f"{path}:{number}: want file, kind, source text and reason, "
                              "separated by tabs")
         files, kind, source, reason = (field.strip() for field in fields)
-        if kind not in ("line", "branch", "section"):
-            raise SystemExit(f"{path}:{number}: kind {kind} is not line, branch or section")
+        if kind not in ("line", "branch", "if", "section"):
+            raise SystemExit(f"{path}:{number}: kind {kind} is not line, branch, if or section")
         rows.append({"number": number, "files": files, "kind": kind, "source": source,
                      "reason": reason, "used": 0})
     return rows
@@ -104,8 +104,9 @@ def read_exclusions(path):
 
 def excluded_lines(rows, files):
     """For each file and kind, the source lines that the rows exclude. A line row
-    or branch row excludes each line whose text is the row's text. A section row
-    excludes from each such line to the end of its module."""
+    or branch row excludes each line whose text is the row's text, and an if row
+    only the taken arm of the if on that line. A section row excludes from each
+    such line to the end of its module."""
     result = defaultdict(set)
     for row in rows:
         for name in files:
@@ -193,13 +194,18 @@ def main():
             problems.append(f"exclusion on line {row['number']} of {args.exclusions.name} "
                             f"matches no source line: {row['source']}")
 
+    def branch_excluded(position):
+        name, number, _, arm = position
+        return (number in excluded[(name, "branch")]
+                or (arm == "if" and number in excluded[(name, "if")]))
+
     # FIGURES PER FILE
     table = {}
     for name in sources:
         line_hits = [count for (file, number), count in lines.items()
                      if file == name and number not in excluded[(name, "line")]]
         branch_hits = [count for position, count in branches.items()
-                       if position[0] == name and position[1] not in excluded[(name, "branch")]]
+                       if position[0] == name and not branch_excluded(position)]
         table[name] = (sum(c > 0 for c in line_hits), len(line_hits),
                        sum(c > 0 for c in branch_hits), len(branch_hits))
 
@@ -222,7 +228,7 @@ def main():
             if count == 0 and number not in excluded[(name, "line")]:
                 output.write(f"line   {name}:{number}\n")
         for position, count in sorted(branches.items()):
-            if count == 0 and position[1] not in excluded[(position[0], "branch")]:
+            if count == 0 and not branch_excluded(position):
                 output.write(f"branch {position[0]}:{position[1]} {position[3]}\n")
 
     # COVER POINTS
