@@ -66,6 +66,8 @@ module gl_tb_home
     longint unsigned                sent;  // cycle the flit reached the cache
     int                             beats_owed;
     line_data_t                     data;
+    longint unsigned                answer_cycle;  // SnpResp taken by the home
+    longint unsigned                data_cycle;  // last SnpData beat taken, 0 before
   endclass
 
   class gl_tb_read;  // a read of the cache waiting for its data and CompAck
@@ -158,6 +160,8 @@ module gl_tb_home
   longint unsigned dirty_snoops;  // snoops of the cache answered with data
   longint unsigned direct_snoops;
   longint unsigned last_snp_resp;  // cycle of the cache's last SnpResp
+  bit snoop_log_on;  // answered snoops are kept in snoop_log
+  gl_tb_snoop snoop_log[$];
 
   // DIRECTED CONTROLS
   bit hold_req;  // the cache's REQ flits stay unread
@@ -714,6 +718,8 @@ module gl_tb_home
                  flit.data
                  ));
       rec.answered = 1'b1;
+      rec.answer_cycle = cycle;
+      if (snoop_log_on) snoop_log.push_back(rec);
       if (cycle - rec.sent > max_snoop_latency) max_snoop_latency = cycle - rec.sent;
       if (rec.ghost) begin
         if (flit.state != MoesiI || flit.data)
@@ -752,6 +758,7 @@ module gl_tb_home
 
   function automatic void snoop_data_done(int id, gl_tb_snoop rec);
     gl_tb_dir entry = get_dir(rec.line);
+    rec.data_cycle = cycle;
     dut_snoop.delete(id);
     // data leaving the cache must be the line's latest value
     void'(gl_ref_cache_data(64'(rec.line), rec.data, 64'(cycle)));
