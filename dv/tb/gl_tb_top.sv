@@ -1014,7 +1014,8 @@ module gl_tb_top
     end
 
     if (directed) begin
-      if (amo_test(test)) run_directed_amo();
+      if (progress_test(test)) run_directed_progress();
+      else if (amo_test(test)) run_directed_amo();
       else run_directed();
     end
 
@@ -1065,6 +1066,7 @@ module gl_tb_top
   end
 
   `include "gl_tb_directed.svh"
+  `include "gl_tb_directed_progress.svh"
   `include "gl_tb_directed_amo.svh"
 
 endmodule
