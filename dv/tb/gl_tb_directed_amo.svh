@@ -246,6 +246,8 @@
     longint unsigned attempts = 0;
     int unsigned sc_fails_in_row = 0;
     int unsigned most_sc_fails = 0;
+    if (!$value$plusargs("progress_requests=%d", progress_requests)) progress_requests = 0;
+    require_bound("progress_requests", progress_requests);
     begin
       logic [63:0] free = fresh_word(lock_pa);
       while (free[0]) free = fresh_word(lock_pa);
@@ -266,18 +268,20 @@
         logic [63:0] value;
         attempts++;
         amo_expect(AmoLr, 1'b1, lock_pa, '0, LdOk, "LR of the lock", item);
+        check_progress("LR of the lock", line, item.sent, item.answered);
         if (item.rsp.data[0]) begin
           wait_cycles(1 + u_home.rng.below(20));
         end else begin
           value = fresh_word(lock_pa);
           while (!value[0]) value = fresh_word(lock_pa);
           amo_run(AmoSc, 1'b1, lock_pa, value, item);
+          check_progress("SC of the lock", line, item.sent, item.answered);
           if (item.rsp.status != LdOk) tb_error("SC of the lock answered ERROR");
           taken = item.rsp.data == 64'd0;
           sc_fails_in_row = taken ? 0 : sc_fails_in_row + 1;
           if (sc_fails_in_row > most_sc_fails) most_sc_fails = sc_fails_in_row;
         end
-        if (cycle > start + sc_budget) begin
+        if (sc_budget != 0 && cycle > start + sc_budget) begin
           tb_error($sformatf("lock round %0d: no SC success within %0d cycles (%0d attempts)", r,
                              sc_budget, attempts));
           give_up();
@@ -290,6 +294,7 @@
       // critical section
       peer_count = peer.lock_acquired;
       amo_expect(AmoAdd, 1'b1, count_pa, 64'd1, LdOk, "add in the critical section", item);
+      check_progress("add in the critical section", line, item.sent, item.answered);
       wait_cycles(u_home.rng.below(30));
       begin
         logic [63:0] free = fresh_word(lock_pa);
@@ -297,6 +302,7 @@
         if (peer.lock_acquired != peer_count)
           tb_error($sformatf("lock round %0d: the peer took the lock while the core held it", r));
         amo_expect(AmoSwap, 1'b1, lock_pa, free, LdOk, "swap to free the lock", item);
+        check_progress("swap to free the lock", line, item.sent, item.answered);
         if (!item.rsp.data[0])
           tb_error($sformatf("lock round %0d: the lock word was free when the core let it go", r));
       end
@@ -308,6 +314,9 @@
     peer_traffic = 1'b0;
     $display("[tb] lock: %0d rounds by the core in %0d attempts, longest %0d cycles, at most %0d SCs failed in a row; %0d by the peer, %0d peer SCs failed",
              rounds, attempts, longest, most_sc_fails, peer.lock_acquired, peer.lock_sc_failed);
+    $display("[tb] lock: atomics by the ReadUniques and Upgrades sent for them: %0d with none, %0d with one, %0d with two, %0d with more; bound %0d",
+             requests_seen[0], requests_seen[1], requests_seen[2], requests_seen[3],
+             progress_requests);
     expect_at_least("lock rounds of the peer", peer.lock_acquired, 1);
     expect_at_least("lock rounds of the core", rounds, rounds);
   endtask
@@ -761,7 +770,7 @@
   task automatic run_directed_amo();
     longint unsigned start;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
-    if (!$value$plusargs("sc_budget=%d", sc_budget)) sc_budget = 3000;
+    if (!$value$plusargs("sc_budget=%d", sc_budget)) sc_budget = 0;
     while (!(link_req && link_ack)) @(posedge clk);
     repeat (20) @(posedge clk);
     directed_go = 1'b1;
