@@ -493,11 +493,11 @@
 
   // OWED SNOOP DATA
   // Lines in M are taken by peers' reads while missing snoops keep SNP in busy on their sets, so
-  // the owed read-outs compete with new snoops. Even rounds keep DAT out open and read 48 dirty
-  // lines, one a cycle, faster than DAT out can send their data. Odd rounds starve DAT out while
-  // the snoops of 8 dirty lines arrive, and then open it. The SnpResp leaves two cycles
-  // after the T2 cycle that left the data owed, and the owed data must leave DAT out within
-  // owed_bound cycles of the later of that T2 cycle and DAT out opening.
+  // the owed read-outs compete with new snoops. Even rounds keep DAT out open and read 96 dirty
+  // lines with ReadUnique, one a cycle, faster than DAT out can send their data. Odd rounds
+  // starve DAT out while the snoops of 8 dirty lines arrive, and then open it. The SnpResp
+  // leaves two cycles after the T2 cycle that left the data owed, and the owed data must leave
+  // DAT out within owed_bound cycles of the later of that T2 cycle and DAT out opening.
   task automatic test_owed_data_bound(int unsigned rounds);
     longint unsigned longest[2];
     longint unsigned owed_snoops = 0;
@@ -505,26 +505,35 @@
       longint unsigned round_longest = 0;
       longint unsigned round_owed = 0;
       bit starved = r % 2 == 1;
-      int unsigned set = (r * 9 + 4) % NumSets;
-      int unsigned count = starved ? 8 : 48;
+      int unsigned set = (r * 13 + 4) % NumSets;
+      int unsigned count = starved ? 8 : 96;
+      int unsigned ghosts = 1 + r % 3;
       logic [LineW-1:0] lines[$];
       longint unsigned opened = 0;
       for (int i = 0; i < int'(count); i++) begin
-        lines.push_back(directed_line((set + i / 8) % NumSets, 2600 + r * 64 + i));
+        lines.push_back(directed_line((set + i / 8) % NumSets, 2600 + r * 128 + i));
         store_now(lines[i], 3'(i), 8'hff);
       end
       wait_until_quiet("after stores to take the lines in M");
       snoop_log_start();
       u_home.ghost_set = int'(set);
-      u_home.ghost_period = 1 + r % 3;
+      u_home.ghost_period = ghosts;
       if (starved) starve_links(1'b1);
+
+      // one read a cycle, held back only while the home has many snoops open, so that its
+      // snoop ids last
       foreach (lines[i]) begin
-        peer_asks((i % 3 == 2) ? TlReadShared : TlReadUnique, lines[i]);
+        while (u_home.dut_snoop.size() >= 32) @(posedge clk);
+        peer_asks((starved && i % 3 == 2) ? TlReadShared : TlReadUnique, lines[i]);
         repeat (starved ? i % 2 : 1) @(posedge clk);
       end
+
+      // the missing snoops pause while the last answers are awaited, and go on with DAT out open
       if (starved) begin
         repeat (150) @(posedge clk);
+        u_home.ghost_period = 0;
         wait_snoop_answers("with DAT out starved");
+        u_home.ghost_period = ghosts;
         starve_links(1'b0);
         while (dat_reopen_armed) @(posedge clk);
         opened = dat_reopened;
