@@ -229,7 +229,7 @@
   // A line in M takes a store with a partial mask, an AMO, an LR, or an SC after an LR, to a word
   // in bank b while both pipes hit bank b in every cycle. A peer's read snoops the line a few
   // cycles after the op transferred, with REQ and DAT out starved and notices stopped. A snoop
-  // that meets a nothing is answered snoop_path cycles after it arrives, so the rest of its
+  // that meets nothing is answered snoop_path cycles after it arrives, so the rest of its
   // answer is the part of the lock it waited for, which may not exceed the lock bound. Behind
   // an LR the snoop also waits for the hold window and the SC's lock.
   string kind_names[4] = '{"store", "AMO", "LR", "SC"};
