@@ -22,6 +22,10 @@ extern "C" {
 #define MAX_OPEN 32
 // A load may merge into an MSHR whose error beats are already in the cache's receive buffer.
 #define ERR_SLACK 32
+// A store may merge into the entry that a fill error drops until a few cycles after the last
+// error beat.
+#define DROP_SLACK 16
+#define MAX_DROPPABLE 64
 
 // LINE STATES, as gl_moesi_e
 enum { ST_I = 0, ST_S = 1, ST_E = 2, ST_O = 3, ST_M = 4 };
@@ -79,6 +83,7 @@ typedef struct {
   int num_stores;
   int cap_stores;
   int first_live;  // stores before it are consumed or dropped
+  uint64_t drop_until;  // a fill error may have dropped stores that transferred before it
 } line_t;
 
 // LOAD QUEUE VIEW
@@ -381,6 +386,44 @@ static void advance_live(line_t *entry) {
     entry->first_live++;
 }
 
+// FILL ERRORS
+// A CompData with the error flag drops the store buffer entry that waits on it, which holds the
+// oldest live stores of its line, and stores merge into it until the drop. Entry bounds do not
+// show at the ports, so any prefix of the line's live stores that transferred before drop_until
+// may be gone. Later data, a clean departure, an atomic, a CBO or a flush-all tells how many,
+// and until then a load may see them or not.
+static int droppable(line_t *entry, int *index) {
+  int count = 0;
+  if (entry->drop_until == 0) return 0;
+  for (int i = entry->first_live; i < entry->num_stores && count < MAX_DROPPABLE; i++) {
+    store_t *store = &entry->stores[i];
+    if (!store_live(store)) continue;
+    if (store->atomic || store->transfer == NOT_YET || store->transfer >= entry->drop_until) break;
+    index[count++] = i;
+  }
+  return count;
+}
+
+// Marks the first ones as dropped for a trial, and the rest as live. Nothing else may change the
+// line until the trial ends with a count of 0 or the drop is taken.
+static void hide_dropped(line_t *entry, const int *index, int count, int hidden) {
+  for (int i = 0; i < count; i++)
+    entry->stores[index[i]].consumed = i < hidden ? ST_DROPPED : ST_PENDING;
+}
+
+static void take_drop(line_t *entry, const int *index, int count, int dropped) {
+  hide_dropped(entry, index, count, dropped);
+  dropped_stores += dropped;
+  advance_live(entry);
+}
+
+// position of a store among the droppable ones, -1 if it is not one
+static int drop_position(const int *index, int count, int store) {
+  for (int i = 0; i < count; i++)
+    if (index[i] == store) return i;
+  return -1;
+}
+
 // ATOMIC IN FLIGHT
 // The core has one atomic open at a time. An AMO left out of data that left the cache while it
 // would not have changed the line is ambiguous until its response says which value it read.
@@ -415,124 +458,177 @@ static int store_must(const store_t *store, uint64_t sb_mark, uint64_t atomic_ma
   return store->transfer < sb_mark;
 }
 
+// The match of data that left the cache against the line's live stores, before any of it is
+// taken into the model.
+typedef struct {
+  int live[MAX_VERSIONS * 4];
+  int num_live;
+  int must;
+  int open_pos;
+  int with_after;
+  int match_skip;
+  int chosen;
+  int include_open;
+  int via_skip;  // matched only with the open atomic left out
+  int skipped_amo;  // holds a store after an open AMO but not the AMO
+  uint64_t open_old;
+} data_match_t;
+
+static void match_data(line_t *entry, const uint8_t *seen, uint64_t now, uint64_t sb_mark,
+                       uint64_t atomic_mark, data_match_t *m) {
+  uint8_t candidate[LINE_BYTES];
+  const uint8_t *latest = entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data;
+  int match_with = -1;
+  memset(m, 0, sizeof(*m));
+  m->open_pos = -1;
+  m->with_after = -1;
+  m->match_skip = -1;
+  m->chosen = -1;
+  for (int i = entry->first_live; i < entry->num_stores && m->num_live < MAX_VERSIONS * 4; i++) {
+    store_t *store = &entry->stores[i];
+    if (!store_live(store) || store->transfer == NOT_YET || store->transfer >= now) continue;
+    if (open_atomic(store)) m->open_pos = m->num_live;
+    m->live[m->num_live++] = i;
+    if (store_must(store, sb_mark, atomic_mark)) m->must = m->num_live;
+  }
+
+  // every prefix, and with an open atomic every prefix that passes over it
+  memcpy(candidate, latest, LINE_BYTES);
+  for (int k = 0; k <= m->num_live; k++) {
+    if (k > 0) {
+      store_t *store = &entry->stores[m->live[k - 1]];
+      if (k - 1 == m->open_pos)
+        m->open_old = get_bytes(candidate + store->word * 8 + store->lane, store->width);
+      apply_store(candidate, store);
+    }
+    if (memcmp(candidate, seen, LINE_BYTES)) continue;
+    if (match_with < 0) match_with = k;
+    if (m->open_pos >= 0 && k > m->open_pos && m->with_after < 0) m->with_after = k;
+  }
+  if (m->open_pos >= 0) {
+    memcpy(candidate, latest, LINE_BYTES);
+    for (int k = 0; k <= m->num_live; k++) {
+      if (k > 0 && k - 1 != m->open_pos) apply_store(candidate, &entry->stores[m->live[k - 1]]);
+      if (k >= m->open_pos + 2 && m->match_skip < 0 && !memcmp(candidate, seen, LINE_BYTES))
+        m->match_skip = k;
+    }
+  }
+
+  if (match_with >= 0 && (m->open_pos < 0 || match_with <= m->open_pos)) {
+    m->chosen = match_with;
+  } else if (match_with >= 0) {
+    m->chosen = match_with;
+    m->include_open = 1;
+  } else if (m->match_skip >= 0) {
+    m->chosen = m->match_skip;
+    m->via_skip = 1;
+    if (entry->stores[m->live[m->open_pos]].kind != KIND_SC) m->skipped_amo = 1;
+  }
+  if (m->chosen < 0) return;
+
+  // An answered atomic that changed nothing on this prefix (a MIN that kept the old value, say)
+  // is taken as shown, since it was performed before its response.
+  memcpy(candidate, latest, LINE_BYTES);
+  for (int k = 0; k < m->chosen; k++)
+    if (k != m->open_pos || m->include_open) apply_store(candidate, &entry->stores[m->live[k]]);
+  while (m->chosen < m->num_live && m->chosen != m->open_pos) {
+    store_t *next = &entry->stores[m->live[m->chosen]];
+    uint8_t extended[LINE_BYTES];
+    if (!next->atomic || next->kind != KIND_STORE) break;
+    memcpy(extended, candidate, LINE_BYTES);
+    apply_store(extended, next);
+    if (memcmp(extended, candidate, LINE_BYTES)) break;
+    m->chosen++;
+  }
+}
+
+static int match_ok(const data_match_t *m) {
+  return m->chosen >= 0 && m->chosen >= m->must && !m->skipped_amo;
+}
+
 // Data that left the cache (SnpData or WbData). It must be the latest value with a prefix of the
 // transferred live stores applied, and that prefix must hold every store known to be performed.
 // An open atomic may be left out of the prefix. A WbData of a WriteClean may be older than the
-// line, so its performed stores are those of the WbGo's cycle.
+// line, so its performed stores are those of the WbGo's cycle. Stores that a fill error may
+// have dropped are tried as dropped, fewest first.
 static int cache_data(int64_t line, const svBitVecVal *data, int64_t cycle, uint64_t sb_mark,
                       uint64_t atomic_mark) {
   line_t *entry = find_line((uint64_t)line, 0);
   uint8_t seen[LINE_BYTES], candidate[LINE_BYTES];
-  int live[MAX_VERSIONS * 4];
-  int num_live = 0, must = 0, open_pos = -1;
-  int match_with = -1, with_after = -1, match_skip = -1, chosen = -1, include_open = 0;
-  uint64_t open_old = 0;
+  int dropping[MAX_DROPPABLE];
+  int num_droppable, dropped = 0;
   uint64_t now = (uint64_t)cycle;
   const uint8_t *latest;
+  data_match_t m;
   if (!entry || entry->num_versions == 0) {
     fail(cycle, "cache sent data of line %llx that has no value", (unsigned long long)line);
     return 1;
   }
   unpack_line(data, seen);
   latest = entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data;
-  for (int i = entry->first_live; i < entry->num_stores && num_live < MAX_VERSIONS * 4; i++) {
-    store_t *store = &entry->stores[i];
-    if (!store_live(store) || store->transfer == NOT_YET || store->transfer >= now) continue;
-    if (open_atomic(store)) open_pos = num_live;
-    live[num_live++] = i;
-    if (store_must(store, sb_mark, atomic_mark)) must = num_live;
-  }
-
-  // every prefix, and with an open atomic every prefix that passes over it
-  memcpy(candidate, latest, LINE_BYTES);
-  for (int k = 0; k <= num_live; k++) {
-    if (k > 0) {
-      store_t *store = &entry->stores[live[k - 1]];
-      if (k - 1 == open_pos)
-        open_old = get_bytes(candidate + store->word * 8 + store->lane, store->width);
-      apply_store(candidate, store);
-    }
-    if (memcmp(candidate, seen, LINE_BYTES)) continue;
-    if (match_with < 0) match_with = k;
-    if (open_pos >= 0 && k > open_pos && with_after < 0) with_after = k;
-  }
-  if (open_pos >= 0) {
-    memcpy(candidate, latest, LINE_BYTES);
-    for (int k = 0; k <= num_live; k++) {
-      if (k > 0 && k - 1 != open_pos) apply_store(candidate, &entry->stores[live[k - 1]]);
-      if (k >= open_pos + 2 && match_skip < 0 && !memcmp(candidate, seen, LINE_BYTES))
-        match_skip = k;
+  num_droppable = droppable(entry, dropping);
+  for (int d = 0; d <= num_droppable; d++) {
+    hide_dropped(entry, dropping, num_droppable, d);
+    match_data(entry, seen, now, sb_mark, atomic_mark, &m);
+    if (match_ok(&m)) {
+      dropped = d;
+      break;
     }
   }
+  hide_dropped(entry, dropping, num_droppable, dropped);
+  match_data(entry, seen, now, sb_mark, atomic_mark, &m);
 
-  if (match_with >= 0 && (open_pos < 0 || match_with <= open_pos)) {
-    chosen = match_with;
-  } else if (match_with >= 0) {
-    chosen = match_with;
-    include_open = 1;
-    if (match_skip >= 0) atom.included_amb = 1;
-  } else if (match_skip >= 0) {
-    store_t *open = &entry->stores[live[open_pos]];
-    chosen = match_skip;
-    if (open->kind == KIND_SC) {
-      atom.sc_skipped = 1;
-    } else {
+  if (m.chosen >= 0 && m.include_open && m.match_skip >= 0) atom.included_amb = 1;
+  if (m.via_skip) {
+    if (m.skipped_amo)
       fail(cycle,
            "data of line %llx from the cache holds a store that transferred after an open AMO "
            "but not the AMO",
            (unsigned long long)line);
-    }
+    else
+      atom.sc_skipped = 1;
   }
-  if (chosen < 0) {
+  if (m.chosen < 0) {
     fail(cycle,
          "data of line %llx from the cache is the latest value with no prefix of its %d live "
          "stores applied",
-         (unsigned long long)line, num_live);
+         (unsigned long long)line, m.num_live);
+    memcpy(candidate, latest, LINE_BYTES);
+    for (int k = 0; k < m.num_live; k++) apply_store(candidate, &entry->stores[m.live[k]]);
     describe_diff(cycle, candidate, seen);
     gl_ref_version(line, data, cycle);
     return 1;
   }
-  // An answered atomic that changed nothing on this prefix (a MIN that kept the old value, say)
-  // is taken as shown, since it was performed before its response.
-  if (chosen >= 0) {
-    memcpy(candidate, latest, LINE_BYTES);
-    for (int k = 0; k < chosen; k++)
-      if (k != open_pos || include_open) apply_store(candidate, &entry->stores[live[k]]);
-    while (chosen < num_live && chosen != open_pos) {
-      store_t *next = &entry->stores[live[chosen]];
-      uint8_t extended[LINE_BYTES];
-      if (!next->atomic || next->kind != KIND_STORE) break;
-      memcpy(extended, candidate, LINE_BYTES);
-      apply_store(extended, next);
-      if (memcmp(extended, candidate, LINE_BYTES)) break;
-      chosen++;
-    }
-    if (open_pos >= 0 && !include_open && chosen == open_pos && with_after == open_pos + 1) {
-      atom.amb_valid = 1;
-      atom.amb_old = open_old;
-      atom.amb_version = -1;
-    }
+  if (m.open_pos >= 0 && !m.include_open && m.chosen == m.open_pos &&
+      m.with_after == m.open_pos + 1) {
+    atom.amb_valid = 1;
+    atom.amb_old = m.open_old;
+    atom.amb_version = -1;
   }
-  if (chosen < must) {
-    store_t *store = &entry->stores[live[chosen]];
+  if (m.chosen < m.must) {
+    store_t *store = &entry->stores[m.live[m.chosen]];
     fail(cycle,
          "data of line %llx from the cache lacks the %s to word %d mask %02x transferred at "
          "cycle %llu, although it was performed (%d of %d stores seen)",
          (unsigned long long)line, store->atomic ? "atomic" : "store", store->word, store->mask,
-         (unsigned long long)store->transfer, chosen, must);
+         (unsigned long long)store->transfer, m.chosen, m.must);
   }
-  if (chosen > 0 || memcmp(seen, latest, LINE_BYTES)) {
+  if (m.chosen > 0 || memcmp(seen, latest, LINE_BYTES)) {
     gl_ref_version(line, data, cycle);
-    for (int k = 0; k < chosen; k++) {
-      if (k == open_pos && !include_open) continue;
-      entry->stores[live[k]].consumed = entry->num_versions - 1;
-      if (k == open_pos) entry->stores[live[k]].old_seen = open_old;
+    for (int k = 0; k < m.chosen; k++) {
+      if (k == m.open_pos && !m.include_open) continue;
+      entry->stores[m.live[k]].consumed = entry->num_versions - 1;
+      if (k == m.open_pos) entry->stores[m.live[k]].old_seen = m.open_old;
       performed_stores++;
     }
-    advance_live(entry);
   }
+
+  // A store that shows settles the drop, since its entry was never dropped.
+  dropped_stores += dropped;
+  if (m.chosen > 0) entry->drop_until = 0;
+  advance_live(entry);
   if (atom.amb_valid && atom.amb_version < 0) atom.amb_version = entry->num_versions - 1;
-  return chosen < must;
+  return m.chosen < m.must;
 }
 
 int gl_ref_cache_data(int64_t line, const svBitVecVal *data, int64_t cycle) {
@@ -549,12 +645,21 @@ int64_t gl_ref_performed_mark(void) { return (int64_t)performed_before; }
 
 // The cache gave the line up without data (Evict, or a snoop answered without data). No store
 // known to be performed may be left behind.
+// A performed store that a fill error may have dropped was dropped.
 int gl_ref_cache_clean(int64_t line, int64_t cycle) {
   line_t *entry = find_line((uint64_t)line, 0);
+  int dropping[MAX_DROPPABLE];
+  int num_droppable, dropped = 0;
   if (!entry) return 0;
+  num_droppable = droppable(entry, dropping);
   for (int i = entry->first_live; i < entry->num_stores; i++) {
     store_t *store = &entry->stores[i];
-    if (store_live(store) && store_must(store, performed_before, (uint64_t)cycle)) {
+    int position = drop_position(dropping, num_droppable, i);
+    if (store_live(store) && store_must(store, performed_before, (uint64_t)cycle) &&
+        position >= 0) {
+      dropped = position + 1;
+    } else if (store_live(store) && store_must(store, performed_before, (uint64_t)cycle)) {
+      take_drop(entry, dropping, num_droppable, dropped);
       fail(cycle,
            "line %llx left the cache without data, but its %s to word %d mask %02x "
            "transferred at cycle %llu was performed (sb_empty_o high at cycle %llu)",
@@ -564,6 +669,7 @@ int gl_ref_cache_clean(int64_t line, int64_t cycle) {
       return 1;
     }
   }
+  take_drop(entry, dropping, num_droppable, dropped);
   return 0;
 }
 
@@ -579,16 +685,20 @@ static void drop_stores(line_t *entry, uint64_t before) {
   advance_live(entry);
 }
 
-// a fill error for the line drops the stores waiting on it
+// a beat of a fill error for the line, which may drop the stores waiting on it
 void gl_ref_st_drop_line(int64_t line, int64_t cycle) {
-  line_t *entry = find_line((uint64_t)line, 0);
-  if (entry) drop_stores(entry, (uint64_t)cycle);
+  line_t *entry = find_line((uint64_t)line, 1);
+  uint64_t until = (uint64_t)cycle + DROP_SLACK;
+  if (until > entry->drop_until) entry->drop_until = until;
 }
 
 // reset of the cache: every store not yet seen in data is lost
 void gl_ref_st_reset(int64_t cycle) {
-  for (int i = 0; i < MAX_LINES; i++)
-    if (lines[i].used) drop_stores(&lines[i], (uint64_t)cycle + 1);
+  for (int i = 0; i < MAX_LINES; i++) {
+    if (!lines[i].used) continue;
+    drop_stores(&lines[i], (uint64_t)cycle + 1);
+    lines[i].drop_until = 0;
+  }
   performed_before = 0;
 }
 
@@ -609,12 +719,17 @@ int gl_ref_st_covers(int id, int64_t cycle) {
   return 1;
 }
 
-// stores that transferred and never showed up in data leaving the cache
+// Stores that transferred and never showed up in data leaving the cache. One that a fill error
+// may have dropped was dropped, since every line has left the cache by now.
 static int lost_stores(uint64_t cycle) {
   int lost = 0;
   for (int i = 0; i < MAX_LINES; i++) {
     line_t *entry = &lines[i];
+    int dropping[MAX_DROPPABLE];
+    int num_droppable;
     if (!entry->used) continue;
+    num_droppable = droppable(entry, dropping);
+    take_drop(entry, dropping, num_droppable, num_droppable);
     for (int s = entry->first_live; s < entry->num_stores; s++) {
       store_t *store = &entry->stores[s];
       if (!store_live(store) || store->transfer == NOT_YET || open_atomic(store)) continue;
@@ -760,10 +875,14 @@ int gl_ref_ld_rsp(int port, int id, int status, int64_t value, int64_t cycle) {
   checked_loads++;
 
   // An atomic not yet answered when the load was issued may be seen or not, independently of
-  // the stores after it, because those may reach the load from the store buffer.
+  // the stores after it, because those may reach the load from the store buffer. Stores that a
+  // fill error may have dropped may be missing, though a load answered before the drop still
+  // sees them, so a load settles nothing.
   {
     int skip = -1;
-    int result;
+    int result = 0;
+    int dropping[MAX_DROPPABLE];
+    int num_droppable = droppable(entry, dropping);
     uint8_t latest[LINE_BYTES];
     memcpy(latest, entry->versions[(entry->num_versions - 1) % MAX_VERSIONS].data, LINE_BYTES);
     for (int i = entry->first_live; i < entry->num_stores; i++) {
@@ -776,8 +895,12 @@ int gl_ref_ld_rsp(int port, int id, int status, int64_t value, int64_t cycle) {
           store->transfer <= now)
         skip = i;
     }
-    result = load_sees(entry, load, now, (uint64_t)value, -1);
-    if (result == 0 && skip >= 0) result = load_sees(entry, load, now, (uint64_t)value, skip);
+    for (int d = 0; d <= num_droppable && result == 0; d++) {
+      hide_dropped(entry, dropping, num_droppable, d);
+      result = load_sees(entry, load, now, (uint64_t)value, -1);
+      if (result == 0 && skip >= 0) result = load_sees(entry, load, now, (uint64_t)value, skip);
+    }
+    hide_dropped(entry, dropping, num_droppable, 0);
     if (result == 1) {
       if (verbose > 1)
         printf("[ref] cycle %llu load id %d line %llx +%d ok %016llx\n", (unsigned long long)now,
@@ -1127,12 +1250,20 @@ int gl_ref_amo_response(int id, int status, int64_t data, int64_t cycle) {
     int newest = entry->num_versions - 1;
     int oldest = entry->num_versions > MAX_VERSIONS ? entry->num_versions - MAX_VERSIONS : 0;
     int found = 0;
-    for (int v = newest; v >= oldest && !found; v--) {
-      uint64_t end = (v == newest) ? UINT64_MAX : entry->versions[(v + 1) % MAX_VERSIONS].start;
-      if (entry->versions[v % MAX_VERSIONS].start > now) continue;
-      if (end <= a->req) break;
-      if (widen(chain_word(entry, v, a), a->width) == value) found = 1;
+    int dropping[MAX_DROPPABLE];
+    int num_droppable = droppable(entry, dropping);
+    int dropped = 0;
+    for (int d = 0; d <= num_droppable && !found; d++) {
+      hide_dropped(entry, dropping, num_droppable, d);
+      for (int v = newest; v >= oldest && !found; v--) {
+        uint64_t end = (v == newest) ? UINT64_MAX : entry->versions[(v + 1) % MAX_VERSIONS].start;
+        if (entry->versions[v % MAX_VERSIONS].start > now) continue;
+        if (end <= a->req) break;
+        if (widen(chain_word(entry, v, a), a->width) == value) found = 1;
+      }
+      if (found) dropped = d;
     }
+    take_drop(entry, dropping, num_droppable, dropped);
     if (!found) {
       fail(cycle, "LR id %d line %llx offset %d returned %016llx, latest value %016llx", a->id,
            (unsigned long long)a->line, a->offset, (unsigned long long)value,
@@ -1168,10 +1299,18 @@ int gl_ref_amo_response(int id, int status, int64_t data, int64_t cycle) {
       fail(cycle, "CBO id %d returned %016llx, not 0", a->id, (unsigned long long)value);
       bad = 1;
     }
+    int dropping[MAX_DROPPABLE];
+    int num_droppable = droppable(entry, dropping);
+    int dropped = 0;
     for (int i = entry->first_live; i < entry->num_stores && !snoop_data_owed; i++) {
       store_t *earlier = &entry->stores[i];
+      int position = drop_position(dropping, num_droppable, i);
       if (!store_live(earlier) || earlier->transfer == NOT_YET || earlier->transfer >= a->req)
         continue;
+      if (position >= 0) {
+        dropped = position + 1;
+        continue;
+      }
       fail(cycle,
            "CBO id %d op %d answered, but the %s to line %llx word %d transferred at cycle %llu "
            "has not reached the home",
@@ -1180,6 +1319,7 @@ int gl_ref_amo_response(int id, int status, int64_t data, int64_t cycle) {
       bad = 1;
       break;
     }
+    take_drop(entry, dropping, num_droppable, dropped);
     return bad;
   }
 
@@ -1199,8 +1339,17 @@ int gl_ref_amo_response(int id, int status, int64_t data, int64_t cycle) {
         }
       }
     } else {
+      int dropping[MAX_DROPPABLE];
+      int num_droppable = droppable(entry, dropping);
+      int dropped = 0;
+      ok = 0;
+      for (int d = 0; d <= num_droppable && !ok; d++) {
+        hide_dropped(entry, dropping, num_droppable, d);
+        ok = widen(chain_word(entry, entry->num_versions - 1, a), a->width) == value;
+        if (ok) dropped = d;
+      }
+      take_drop(entry, dropping, num_droppable, dropped);
       expected = chain_word(entry, entry->num_versions - 1, a);
-      ok = widen(expected, a->width) == value;
       if (!ok && a->amb_valid && widen(a->amb_old, a->width) == value) {
         store->consumed = a->amb_version;
         expected = a->amb_old;
@@ -1236,12 +1385,20 @@ int gl_ref_flush_done(int64_t start, int64_t cycle) {
   int bad = 0;
   for (int i = 0; i < MAX_LINES; i++) {
     line_t *entry = &lines[i];
+    int dropping[MAX_DROPPABLE];
+    int num_droppable, dropped = 0;
     if (!entry->used) continue;
+    num_droppable = droppable(entry, dropping);
     for (int s = entry->first_live; s < entry->num_stores; s++) {
       store_t *store = &entry->stores[s];
+      int position = drop_position(dropping, num_droppable, s);
       if (!store_live(store) || open_atomic(store) || store->transfer == NOT_YET ||
           store->transfer >= (uint64_t)start)
         continue;
+      if (position >= 0) {
+        dropped = position + 1;
+        continue;
+      }
       if (bad++ < 4)
         fail(cycle,
              "flush-all ended, but the %s to line %llx word %d transferred at cycle %llu has not "
@@ -1249,6 +1406,7 @@ int gl_ref_flush_done(int64_t start, int64_t cycle) {
              store->atomic ? "atomic" : "store", (unsigned long long)entry->line, store->word,
              (unsigned long long)store->transfer);
     }
+    take_drop(entry, dropping, num_droppable, dropped);
   }
   return bad;
 }

@@ -1264,10 +1264,8 @@ module gl_tb_home
                 beat.flit.error
                 ));
         // an error fill counts from its first beat, since no load can see it earlier
-        if (!beat.last && beat.flit.error) begin
-          gl_ref_error_fill(64'(beat.line), 64'(cycle + 1));
-          gl_ref_st_drop_line(64'(beat.line), 64'(cycle + 1));
-        end
+        if (!beat.last && beat.flit.error) gl_ref_error_fill(64'(beat.line), 64'(cycle + 1));
+        if (beat.flit.error) gl_ref_st_drop_line(64'(beat.line), 64'(cycle + 1));
         if (!beat.last && !beat.flit.error) begin
           if (!copies_granted.exists(beat.line)) copies_granted[beat.line] = 0;
           copies_granted[beat.line]++;

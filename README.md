@@ -228,7 +228,6 @@ here.
 
 | item | reason |
 |---|---|
-| `top_large_stores_fill_error_s201` and `top_small_stores_fill_error_s201` fail | The reference model drops every live store of a line whose CompData carries the error flag, but the specification drops only the store buffer entry that waits on that fill. A store in a newer entry of the line survives, and a later load that sees it is flagged. The testbench is wrong here, not the cache. |
 | A store or atomic lock can last longer than 3 cycles | From the T1 grant to the landed write a store takes 3 cycles with full words and 4 with a read, and one more after each refused read. An AMO reads, computes and writes, at least 4 cycles, and its read ranks last at the bank, so a run of loads to that bank lengthens it. The snoop budget held in every test (26 cycles at most). |
 | A woken store or atomic is not guaranteed its grant | After its Upgrade or fill is installed, it asks for the line again, and a snoop can take the line in between. Stores and atomics made progress in every test, but nothing bounds the number of rounds under contention. The LR/SC contention test allows 5,000 cycles per lock loop, a figure the specification does not give. |
 | Owed snoop data has no time bound | Only the SnpResp must meet the 32-cycle budget. Under a flood of snoops that owe data, owed data can wait several hundred cycles for a free snoop data buffer line. |
