@@ -7,7 +7,8 @@ FLIST      ?= $(REPO)/rtl/gl_l1d_$(BUILD_NAME).f
 JOBS       ?= 2
 
 TB_SRCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_pkg.sv gl_tb_core.sv gl_tb_store.sv gl_tb_amo.sv gl_tb_home.sv gl_tb_top.sv)
-TB_INCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_directed.svh gl_tb_directed_amo.svh)
+TB_INCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_directed.svh gl_tb_directed_amo.svh \
+                                     gl_tb_directed_checks.svh)
 REF_SRCS := $(REPO)/dv/ref/gl_ref.c
 RTL_SRCS := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f)
 

@@ -46,6 +46,7 @@ module gl_tb_home
     bit              waiting_ack;
     bit              waiting_wb;
     bit              upgrade_holder;
+    bit              bad_grant;  // answered with bad_grant_code
     longint unsigned accept;
   endclass
 
@@ -180,6 +181,19 @@ module gl_tb_home
   longint unsigned wbgo_mark[int][$];  // the reference model's performed mark at each
   bit error_next_read;
   gl_rsp_in_flit_t stray_rsp[$];  // flits the cache does not expect, sent without bookkeeping  // the next read of the cache answered from memory gets the error flag
+
+  // GRANT FAULTS
+  // The next read of the cache for bad_grant_line is answered with a grant that does not fit it.
+  // The home snoops as for a ReadUnique when it grants M and as for a ReadShared when it grants
+  // S, and it lists the cache as the chapter on grant checks says the cache installs: O for M to
+  // a ReadShared, S for S to a ReadUnique or converted upgrade, and nothing for I, O or an unused
+  // code.
+  bit bad_grant_armed;
+  logic [LineW-1:0] bad_grant_line;
+  logic [2:0] bad_grant_code;
+  bit bad_grant_error;  // the CompData carries the error flag as well
+  longint unsigned bad_grants_sent;
+  longint unsigned bad_grant_acked;  // cycle of the last CompAck for bad_grant_line
   // Outputs are driven from these and registered at the clock edge.
   logic ack_d;
   logic req_credit_d;
@@ -311,6 +325,36 @@ module gl_tb_home
     snoops_sent++;
   endfunction
 
+  // A snoop of a line that the directory does not list for the cache. The cache must answer I
+  // without data, as for a ghost.
+  function automatic bit absent_snoop(logic [LineW-1:0] line, gl_snp_op_e op);
+    gl_tb_snoop rec = new;
+    gl_snp_flit_t flit;
+    int id = -1;
+    gl_tb_dir entry = get_dir(line);
+    if (holder(entry.state[0]) || entry.cur != null || entry.q.size() != 0 || link != LinkUp)
+      return 1'b0;
+    for (int i = 0; i < (1 << SnpIdW); i++) begin
+      if (!dut_snoop.exists((next_snp_id + i) % (1 << SnpIdW))) begin
+        id = (next_snp_id + i) % (1 << SnpIdW);
+        break;
+      end
+    end
+    if (id < 0) return 1'b0;
+    next_snp_id = (id + 1) % (1 << SnpIdW);
+    rec.line = line;
+    rec.op = op;
+    rec.dir_state = MoesiI;
+    rec.ghost = 1'b1;
+    dut_snoop[id] = rec;
+    flit.op = op;
+    flit.snp_id = SnpIdW'(id);
+    flit.line = line;
+    snp_q.push_back(flit);
+    snoops_sent++;
+    return 1'b1;
+  endfunction
+
   function automatic void send_snoop(int agent, logic [LineW-1:0] line, gl_snp_op_e op);
     gl_tb_dir entry = get_dir(line);
     snoops_sent++;
@@ -378,6 +422,20 @@ module gl_tb_home
       bit error = !t.dirty && (rng.chance(
           err_pct
       ) || error_next_read);  // passed data never carries the error
+      logic [2:0] sent_grant = 3'(state);
+      gl_moesi_e recorded = state;
+      if (t.bad_grant) begin
+        error = bad_grant_error;
+        sent_grant = bad_grant_code;
+        case (bad_grant_code)
+          3'(MoesiM): recorded = MoesiO;
+          3'(MoesiS): recorded = MoesiS;
+          default:    recorded = MoesiI;
+        endcase
+        bad_grants_sent++;
+        tb_note(1, $sformatf("home: grant code %0d for line %h, error %0d", bad_grant_code,
+                             req.line, error));
+      end
       if (req.kind == TlUpgrade && t.upgrade_holder) begin
         gl_rsp_in_flit_t flit;
         flit.op  = RspComp;
@@ -422,7 +480,7 @@ module gl_tb_home
           gl_tb_beat beat = new;
           logic beat_index = req.crit_beat ^ i[0];
           beat.flit.txn = TxnW'(req.id);
-          beat.flit.grant = error ? MoesiI : state;
+          beat.flit.grant = (error && !t.bad_grant) ? MoesiI : gl_moesi_e'(sent_grant);
           beat.flit.beat = beat_index;
           beat.flit.error = error;
           beat.flit.data = entry.mem[beat_index*BeatW+:BeatW];
@@ -432,8 +490,8 @@ module gl_tb_home
           beat.line = req.line;
           dat_q.push_back(beat);
         end
-        if (!error) set_dut_state(req.line, state);
-        if (!error) grants_seen[state]++;
+        if (!error) set_dut_state(req.line, recorded);
+        if (!error && !t.bad_grant) grants_seen[state]++;
       end
 
       // peer
@@ -456,6 +514,7 @@ module gl_tb_home
   function automatic void start(gl_tb_dir entry, gl_tb_msg req);
     gl_moesi_e own = entry.state[req.agent];
     gl_tb_txn  t;
+    bit        shared_snoops;
     case (req.kind)
       TlEvict: begin
         if (holder(own)) begin
@@ -527,6 +586,13 @@ module gl_tb_home
     t.req = req;
     t.accept = req.due;
     t.upgrade_holder = (req.kind == TlUpgrade) && (own == MoesiS || own == MoesiO);
+    if (bad_grant_armed && req.agent == 0 && req.line == bad_grant_line && !t.upgrade_holder) begin
+      bad_grant_armed = 1'b0;
+      t.bad_grant = 1'b1;
+    end
+    shared_snoops = req.kind == TlReadShared;
+    if (t.bad_grant && bad_grant_code == 3'(MoesiM)) shared_snoops = 1'b0;
+    if (t.bad_grant && bad_grant_code == 3'(MoesiS)) shared_snoops = 1'b1;
     if (req.agent == 0 && req.kind == TlUpgrade) begin
       if (t.upgrade_holder) upgrades_comp++;
       else upgrades_converted++;
@@ -539,7 +605,7 @@ module gl_tb_home
       if (a == 0 && link != LinkUp) continue;
       // SnpShared to the owner of a ReadShared, SnpInvalid to every other holder of an
       // upgrading holder, otherwise SnpUnique to the owner and SnpInvalid to sharers
-      if (req.kind == TlReadShared) begin
+      if (shared_snoops) begin
         if (other == MoesiS) continue;
         send_snoop(a, req.line, SnpShared);
       end else if (t.upgrade_holder || other == MoesiS) begin
@@ -671,6 +737,7 @@ module gl_tb_home
       end
       line = dut_reads[id].pop_front().line;
       if (dut_reads[id].size() == 0) dut_reads.delete(id);
+      if (line == bad_grant_line) bad_grant_acked = cycle;
       entry = get_dir(line);
       if (entry.cur == null || entry.cur.req.agent != 0 || !entry.cur.waiting_ack)
         tb_error($sformatf("home: CompAck txn %0d line %h arrived before its grant", id, line));

@@ -1014,7 +1014,8 @@ module gl_tb_top
     end
 
     if (directed) begin
-      if (amo_test(test)) run_directed_amo();
+      if (checks_test(test)) run_directed_checks();
+      else if (amo_test(test)) run_directed_amo();
       else run_directed();
     end
 
@@ -1066,5 +1067,6 @@ module gl_tb_top
 
   `include "gl_tb_directed.svh"
   `include "gl_tb_directed_amo.svh"
+  `include "gl_tb_directed_checks.svh"
 
 endmodule

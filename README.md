@@ -165,6 +165,11 @@ design has no synthesis figures yet (see the known issues).
   twenty lines. Transfer equivalence (`top_*_equiv`, `top_*_equiv_stores*`)
   runs each seed without and with bubbles on every channel and compares each
   port's final responses in program order and the home's memory image.
+- In `top_*_grant_*` the home answers one chosen read with a grant that does
+  not fit it (M to a ReadShared, S to a ReadUnique or a converted Upgrade, I,
+  O or an unused code, and two of them with the error flag). The tests check
+  the error registers, the state installed as later stores, snoops and loads
+  see it, and that every load, store and atomic waiting on the read completes.
 - `make model` runs the two Murphi models (`model/README.rst`). The protocol
   model covers two caches and two lines (290,612 states) and the state pipe
   model one set with the store source (8,639,504 states, about 4 minutes).
@@ -231,7 +236,7 @@ here.
 | A store or atomic lock can last longer than 3 cycles | From the T1 grant to the landed write a store takes 3 cycles with full words and 4 with a read, and one more after each refused read. An AMO reads, computes and writes, at least 4 cycles, and its read ranks last at the bank, so a run of loads to that bank lengthens it. The snoop budget held in every test (26 cycles at most). |
 | A woken store or atomic is not guaranteed its grant | After its Upgrade or fill is installed, it asks for the line again, and a snoop can take the line in between. Stores and atomics made progress in every test, but nothing bounds the number of rounds under contention. The LR/SC contention test allows 5,000 cycles per lock loop, a figure the specification does not give. |
 | Owed snoop data has no time bound | Only the SnpResp must meet the 32-cycle budget. Under a flood of snoops that owe data, owed data can wait several hundred cycles for a free snoop data buffer line. |
-| The MSHRs do not check the granted state of a CompData | The protocol chapter calls M granted to a ReadShared, or S to a ReadUnique or a converted Upgrade, a protocol error. The MSHRs install what is granted. |
+| The MSHRs do not check the granted state of a CompData | The protocol chapter, section "Grant checks", sets `PROTOCOL` and installs O, S or nothing for a grant that does not fit its read. The MSHRs install what is granted and never take a grant of I, so `top_*_grant_*` fail. |
 | An Upgrade carries the first target's critical beat | The protocol chapter says `crit_beat` is zero on requests other than reads. The home ignores it there. |
 | The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean and the flush walker | These were added to the RTL after the model run. The state pipe chapter lists what the model leaves out. |
 | Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. Run by hand, the safety search at three caches and two lines finishes with no error at about 19.9 million states in 1,320 s, but its liveness pass does not finish. |
