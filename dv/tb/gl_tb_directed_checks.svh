@@ -408,6 +408,63 @@
     expect_at_least("grants that do not fit sent", u_home.bad_grants_sent, rounds + 2);
   endtask
 
+  // MISPREDICTED HIT ALONE
+  // Two lines of a fresh set get their own micro-tags at install. A load of the first line
+  // through a virtual page that hashes like the second line is then predicted to the second
+  // line's way, with WP_EN set and no other load in flight.
+  task automatic test_mispredicted_hit(int unsigned rounds);
+    int unsigned counts[16];
+    int unsigned repeat_counts[16];
+    reg_expect(RegControl, ControlReset, "CONTROL with WP_EN set");
+    for (int r = 0; r < int'(rounds); r++) begin
+      int unsigned set = (r * 11 + 7) % NumSets;
+      int port = r % NumPipes;
+      logic [LineW-1:0] line = directed_line(set, 2600 + r);
+      logic [LineW-1:0] other = directed_line(set, 2640 + r);
+      logic [UtagW-1:0] own_hash = UtagW'(8'h31 + 2 * r);
+      logic [UtagW-1:0] other_hash = UtagW'(8'hb4 + 2 * r);
+      logic [PpnW-1:0] page = line[LineW-1:SetW];
+      int latency;
+      u_core.va_pages[page] = page_with_hash(line, own_hash);
+      u_core.va_pages[other[LineW-1:SetW]] = page_with_hash(other, other_hash);
+      core_load(line, port, latency);
+      core_load(other, port, latency);
+      wait_until_quiet("after filling two lines of a set");
+
+      core_load(line, port, latency);
+      directed_checks++;
+      if (latency != 3)
+        tb_error($sformatf("predicted hit on line %h took %0d cycles, expected 3", line, latency));
+
+      // the alias
+      u_core.va_pages[page] = page_with_hash(line, other_hash);
+      core_load(line, port, latency);
+      $display("[tb] mispredicted hit with WP_EN 1 on port %0d: %0d cycles, specification 4",
+               port, latency);
+      if (latency >= 0 && latency < 16) counts[latency]++;
+      directed_checks++;
+      if (latency != 4)
+        tb_error($sformatf("mispredicted hit on line %h took %0d cycles, expected 4", line,
+                           latency));
+
+      // both ways now carry the alias's hash, so the repeat may go either way
+      core_load(line, port, latency);
+      if (latency >= 0 && latency < 16) repeat_counts[latency]++;
+      if (latency != 3 && latency != 4)
+        tb_error($sformatf("repeated hit on line %h took %0d cycles", line, latency));
+      u_core.va_pages.delete(page);
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (counts[i] != 0)
+        $display("[tb] mispredicted hits without a bank conflict, WP_EN 1: latency %0d cycles, %0d loads (specification 4)",
+                 i, counts[i]);
+      if (repeat_counts[i] != 0)
+        $display("[tb] the same loads repeated: latency %0d cycles, %0d loads", i,
+                 repeat_counts[i]);
+    end
+    expect_at_least("mispredicted hits measured", counts[4], rounds);
+  endtask
+
   // DISPATCH
   bit checks_directed_done;
 
@@ -424,10 +481,11 @@
   `GL_CHECKS_DIRECTED("grant_s_to_readunique", test_grant_s_to_readunique(rounds))
   `GL_CHECKS_DIRECTED("grant_s_to_converted", test_grant_s_to_converted(rounds))
   `GL_CHECKS_DIRECTED("grant_unusable", test_grant_unusable(rounds))
+  `GL_CHECKS_DIRECTED("mispredicted_hit", test_mispredicted_hit(rounds))
 
   function automatic bit checks_test(string name);
     return name inside {"grant_m_to_readshared", "grant_s_to_readunique", "grant_s_to_converted",
-                        "grant_unusable"};
+                        "grant_unusable", "mispredicted_hit"};
   endfunction
 
   task automatic run_directed_checks();

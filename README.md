@@ -116,6 +116,7 @@ builds). The targets are the requirements' figures.
 | 3, any snoop in any top-level test | longest, cycles | 26 | 26 | 32 | `top_*_same_set_stores` and the snoop floods |
 | 2, predicted hit without a bank conflict | latency, cycles | 3 | 3 | 3 | `top_*_first_hit_predicted` |
 | 2, mispredicted hit (`CONTROL.WP_EN` 0) without a bank conflict | latency, cycles | 4 | 4 | 4 | `top_*_hit_latency_wp_off` |
+| 2, mispredicted hit (`CONTROL.WP_EN` 1, a virtual page that hashes like another way of the set) without a bank conflict | latency, cycles | 4 | 4 | 4 | `top_*_mispredicted_hit` |
 
 Load-to-use latency over every load of `top_*_hits` (bank conflicts,
 mispredicts and tag-write stalls included):
