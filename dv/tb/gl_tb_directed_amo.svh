@@ -511,7 +511,8 @@
                          when, flush_late_stops[i], flush_late_stops[i] - flush_sent));
       break;
     end
-    void'(gl_ref_flush_done(64'(flush_sent), 64'(cycle)));
+    // a reset during the flush ends it and drops the stores it would have written back
+    if (last_reset_cycle < flush_sent) void'(gl_ref_flush_done(64'(flush_sent), 64'(cycle)));
   endtask
 
   task automatic test_flush_all(int unsigned rounds);

@@ -465,6 +465,40 @@
     expect_at_least("mispredicted hits measured", counts[4], rounds);
   endtask
 
+  // RESETS WITH ATOMICS IN FLIGHT
+  // With reset_when=atomic, reset r waits for a flush-all that is walking (r % 3 == 0), a CBO
+  // (1) or an AMO, LR or SC (2) whose request has transferred, and falls a few cycles later.
+  gl_tb_rng atomic_reset_rng;
+  int unsigned atomic_resets[3];
+
+  task automatic wait_atomic_reset(int unsigned r);
+    int unsigned kind = r % 3;
+    int unsigned delay;
+    longint unsigned start = cycle;
+    string names[3] = '{"a flush-all", "a CBO", "an AMO, LR or SC"};
+    if (atomic_reset_rng == null) atomic_reset_rng = new(seed, 41);
+    delay = (kind == 0) ? atomic_reset_rng.below(40) : atomic_reset_rng.below(6);
+    forever begin
+      @(posedge clk);
+      check_watchdog();
+      if (kind == 0 && flush_watch && cycle >= flush_sent + 3 + delay && st_stop &&
+          amo_req_stop && ld_req_stop[0])
+        break;
+      if (kind != 0 && u_amo.cur != null && u_amo.cur.sent != 0 && !u_amo.cur.done &&
+          (u_amo.cur.req.op >= AmoCboClean) == (kind == 1) && cycle >= u_amo.cur.sent + delay)
+        break;
+      if (cycle > start + 50000) begin
+        tb_error($sformatf("reset %0d: never saw %s in flight", r, names[kind]));
+        finish_test();
+      end
+    end
+    atomic_resets[kind]++;
+    $display("[tb] reset %0d at cycle %0d with %s in flight", r, cycle, names[kind]);
+    if (r + 1 == resets)
+      $display("[tb] resets with a flush-all in flight %0d, with a CBO %0d, with an AMO, LR or SC %0d",
+               atomic_resets[0], atomic_resets[1], atomic_resets[2]);
+  endtask
+
   // DISPATCH
   bit checks_directed_done;
 

@@ -228,6 +228,7 @@ module gl_tb_top
   gl_reg_rsp_t reg_answers           [$];
   logic        reg_rsp_held = 1'b0;
   gl_reg_rsp_t reg_rsp_last;
+  int unsigned reg_resets;  // cycles in reset seen by the register channel
 
   assign reg_req_valid = reg_valid_q;
   assign reg_req       = reg_req_q;
@@ -238,6 +239,8 @@ module gl_tb_top
       reg_sent.delete();
       reg_answers.delete();
       reg_rsp_held <= 1'b0;
+      reg_valid_q <= 1'b0;
+      reg_resets++;
     end else begin
       if (reg_rsp_held && (!reg_rsp_valid || reg_rsp != reg_rsp_last))
         tb_error("register response withdrawn or changed before its transfer");
@@ -260,6 +263,7 @@ module gl_tb_top
   task automatic reg_access(bit write, logic [RegAddrW-1:0] addr, logic [RegW-1:0] wdata,
                             output gl_reg_rsp_t rsp, output longint unsigned sent_cycle);
     longint unsigned start = cycle;
+    int unsigned resets_before = reg_resets;
     @(posedge clk);
     reg_valid_q <= 1'b1;
     reg_req_q.addr <= addr;
@@ -270,6 +274,11 @@ module gl_tb_top
     sent_cycle = cycle;
     while (reg_answers.size() == 0) begin
       @(posedge clk);
+      // a reset took the request or its response
+      if (reg_resets != resets_before) begin
+        rsp = '0;
+        return;
+      end
       if (cycle > start + 2000) begin
         tb_error($sformatf("register access to %02h got no response", addr));
         rsp = '0;
@@ -462,10 +471,13 @@ module gl_tb_top
     return u_home.reads_waiting();
   endfunction
 
+  longint unsigned last_reset_cycle;
+
   // asserted between edges, released at an edge
   task automatic reset_cache(int unsigned length);
     @(negedge clk);
     rst_n = 1'b0;
+    last_reset_cycle = cycle;
     if (store_port && u_store.pool.size() != 0) u_store.push(u_store.pool[0], 3'd0, 8'hff);
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
@@ -1006,6 +1018,8 @@ module gl_tb_top
         end
         $display("[tb] reset %0d at cycle %0d: %0d reads in flight, %0d snoops open at the cache",
                  r, cycle, reads_waiting(), u_home.dut_snoop.size());
+      end else if (reset_when == "atomic") begin
+        wait_atomic_reset(r);
       end else begin
         wait_cycles(200 + $urandom_range(800));
         $display("[tb] reset %0d at cycle %0d", r, cycle);

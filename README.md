@@ -147,9 +147,9 @@ design has no synthesis figures yet (see the known issues).
 
 ## Verification
 
-- `make test` runs 266 tests: the common cells (6), the fabric port (23), the
+- `make test` runs 278 tests: the common cells (6), the fabric port (23), the
   MSHRs (18), the state pipe (54), the store buffer (19), simulations of the
-  formal harnesses (7) and the top level (139, both builds). The top-level
+  formal harnesses (7) and the top level (151, both builds). The top-level
   testbench has a core model with a load queue, RETRY re-issue, kills, a TLB,
   a committed-store driver and an atomic driver, a home model with its
   directory and memory that follows the home's rules of the protocol chapter,
@@ -163,9 +163,13 @@ design has no synthesis figures yet (see the known issues).
   testbenches of the state pipe and the store buffer.
 - Use case 4 (`top_*_amo_random_*`) mixes loads, stores, every atomic and CBO
   and a flush-all every 80 to 150 atomics, with three peers contending for
-  twenty lines. Transfer equivalence (`top_*_equiv`, `top_*_equiv_stores*`)
-  runs each seed without and with bubbles on every channel and compares each
-  port's final responses in program order and the home's memory image.
+  twenty lines. `top_*_amo_reset_s85` runs the same traffic with a flush-all
+  every 15 atomics and resets the cache six times, each while a flush-all, a
+  CBO or an AMO, LR or SC is in flight, with a load on every port and a store
+  waiting for the first cycle after each reset. Transfer equivalence
+  (`top_*_equiv`, `top_*_equiv_stores*`) runs each seed without and with
+  bubbles on every channel and compares each port's final responses in
+  program order and the home's memory image.
 - In `top_*_grant_*` the home answers one chosen read with a grant that does
   not fit it (M to a ReadShared, S to a ReadUnique or a converted Upgrade, I,
   O or an unused code, and two of them with the error flag). The tests check
@@ -254,4 +258,3 @@ here.
 | No test checks the snoop bound with chained LR windows (design review R8) | The random atomic tests run LRs among snoops, but only the snoop-bound tests check the 32-cycle figure, and they issue no LRs. |
 | Mutant m28 survives | It removes the reset of the flush walker's step counter. The walk sets the counter to zero before its first step, and the state pipe sees the counter only while a step is offered, so no test can tell. No equivalence proof was run, and both waivers are taken. |
 | `make ci` runs 19 of the 30 mutant rows | The rows of units tested only at the top level each need a full build of the top-level testbench, about ten minutes on two cores, which would take CI past its time. `make mutants-all` runs them. |
-| No random test resets the cache with atomics in flight | The atomic driver and the reference model handle it, but no test list entry does it. |
