@@ -119,6 +119,7 @@ builds). The targets are the requirements' figures.
 | owed snoop data, a dirty snoop every cycle with DAT out open | longest from the snoop to its last beat, cycles | 38 | 38 | 223 / 173 (state pipe chapter, section "Owed data") | `coh_owed_bound`, `coh_small_owed_bound` |
 | 2, predicted hit without a bank conflict | latency, cycles | 3 | 3 | 3 | `top_*_first_hit_predicted` |
 | 2, mispredicted hit (`CONTROL.WP_EN` 0) without a bank conflict | latency, cycles | 4 | 4 | 4 | `top_*_hit_latency_wp_off` |
+| 2, mispredicted hit (`CONTROL.WP_EN` 1, a virtual page that hashes like another way of the set) without a bank conflict | latency, cycles | 4 | 4 | 4 | `top_*_mispredicted_hit` |
 
 Load-to-use latency over every load of `top_*_hits` (bank conflicts,
 mispredicts and tag-write stalls included):
@@ -165,9 +166,18 @@ design has no synthesis figures yet (see the known issues).
   testbenches of the state pipe and the store buffer.
 - Use case 4 (`top_*_amo_random_*`) mixes loads, stores, every atomic and CBO
   and a flush-all every 80 to 150 atomics, with three peers contending for
-  twenty lines. Transfer equivalence (`top_*_equiv`, `top_*_equiv_stores*`)
-  runs each seed without and with bubbles on every channel and compares each
-  port's final responses in program order and the home's memory image.
+  twenty lines. `top_*_amo_reset_s85` runs the same traffic with a flush-all
+  every 15 atomics and resets the cache six times, each while a flush-all, a
+  CBO or an AMO, LR or SC is in flight, with a load on every port and a store
+  waiting for the first cycle after each reset. Transfer equivalence
+  (`top_*_equiv`, `top_*_equiv_stores*`) runs each seed without and with
+  bubbles on every channel and compares each port's final responses in
+  program order and the home's memory image.
+- In `top_*_grant_*` the home answers one chosen read with a grant that does
+  not fit it (M to a ReadShared, S to a ReadUnique or a converted Upgrade, I,
+  O or an unused code, and two of them with the error flag). The tests check
+  the error registers, the state installed as later stores, snoops and loads
+  see it, and that every load, store and atomic waiting on the read completes.
 - `make model` runs the two Murphi models (`model/README.rst`). The protocol
   model covers two caches and two lines (290,612 states) and the state pipe
   model one set with the store source (8,639,504 states, about 4 minutes).
@@ -259,4 +269,3 @@ here.
 | No test checks the snoop bound with chained LR windows (design review R8) | The random atomic tests run LRs among snoops, but only the snoop-bound tests check the 32-cycle figure, and they issue no LRs. |
 | Mutant m28 is proved equivalent by `make formal-m28`, not by the mutant run | The mutant run's eqy compares the whole flush walker, and `op_o` differs while `op_valid_o` is low after a reset, so `make mutants-all` still reports m28 as not proved. The row's waiver starts with "equivalent" and names the proof. |
 | `make ci` runs 19 of the 30 mutant rows | The rows of units tested only at the top level each need a full build of the top-level testbench, about ten minutes on two cores, which would take CI past its time. `make mutants-all` runs them. |
-| No random test resets the cache with atomics in flight | The atomic driver and the reference model handle it, but no test list entry does it. |
