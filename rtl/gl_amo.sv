@@ -652,6 +652,11 @@ module gl_amo
   a_fail_is_sc :
   assert property (disable iff (!rst_ni) amo_res && res_i.kind == AmoResFail |-> req_sc);
 
+  // an install grant locks the line from the next cycle, unless the SC has lost its reservation
+  a_install_grant_locks :
+  assert property (disable iff (!rst_ni)
+    res_valid_i && res_i.install && !(req_sc && !req_reserved) |=> lock_valid_o[LockRmw]);
+
   // an install grant comes only to an LR, SC or AMO that waits on its miss
   a_install_grant_waiting :
   assert property (disable iff (!rst_ni)

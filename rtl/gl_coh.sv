@@ -806,8 +806,9 @@ module gl_coh
   a_amo_one_in_pipe :
   assert property (disable iff (!rst_ni) !(t1_valid && t1_op.kind == OpAmo && amo_res_valid_o));
 
-  // An install grant shows its lock from the next cycle, whatever snoops
-  // wait, and a pass that grants a store entry had its slot at T0.
+  // An install grant of a store entry shows its lock from the next cycle,
+  // whatever snoops wait, and its pass had its slot at T0. The atomic unit
+  // checks its own, since an SC whose reservation has gone takes no lock.
   logic            install_grant_q;
   logic [SetW-1:0] install_set_q;
   logic [WayW-1:0] install_way_q;
@@ -819,7 +820,7 @@ module gl_coh
       install_set_q   <= '0;
       install_way_q   <= '0;
     end else begin
-      install_grant_q <= st_res_valid_o & st_res_o.install | amo_res_valid_o & amo_res_o.install;
+      install_grant_q <= st_res_valid_o & st_res_o.install;
       install_set_q   <= state_wr_set_o;
       install_way_q   <= state_wr_way_o;
     end
