@@ -173,8 +173,9 @@ design has no synthesis figures yet (see the known issues).
   error in 19,863,659 states.
 - `make formal` proves with SymbiYosys that the elastic buffer, the FIFO and
   the credit link lose, duplicate and reorder nothing, that the fabric port
-  takes every snoop and sends its SnpResp within 3 cycles while REQ and DAT
-  out get no credit, and that the store buffer keeps one open entry and one
+  takes every snoop and offers it to the state pipe, and holds a SnpResp at
+  most 3 cycles while RSP out has a credit, with REQ and DAT out given no
+  credit, and that the store buffer keeps one open entry and one
   lock per line and asks for each line in program order (all unbounded).
   No two MSHRs, queued misses or fill buffer lines hold one line (small build,
   bounded at 7 cycles). It also proves mutant m28 equivalent. The proofs,
