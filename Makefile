@@ -118,7 +118,7 @@ FORMAL_TIMEOUT ?= 900
 define formal_run
 	@mkdir -p $(OUT)/formal; start=$$(date +%s); \
 	(cd $(2) && timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -j 1 \
-	  --prefix $(CURDIR)/$(OUT)/formal/$(1) $(3)) > $(OUT)/formal/$(1).log 2>&1; \
+	  --prefix $(abspath $(OUT))/formal/$(1) $(3)) > $(OUT)/formal/$(1).log 2>&1; \
 	result=$$?; seconds=$$(( $$(date +%s) - start )); \
 	{ grep -E '\] DONE' $(OUT)/formal/$(1).log | sed 's/^SBY *[0-9:]* //'; \
 	  if [ $$result -eq 0 ]; then echo "formal $(1): passed in $$seconds s"; \
