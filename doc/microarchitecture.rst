@@ -99,12 +99,11 @@ Load pipe and data array (per pipe ``p``)
 
 * S1 read: ``s1_req_i[p]``, bank, row; ``s1_gnt_o[p]`` in the same cycle;
   data on ``s1_rdata_o[p]`` the next cycle.
-* S2 replay read after a mispredict: ``s2_req_i[p]``, bank, row; granted
-  unless a locked store or atomic access or the other pipe's replay takes
-  the bank; data the next cycle.
+* S2 replay read after a mispredict: ``s2_req_i[p]``, bank, row;
+  ``s2_gnt_o[p]`` in the same cycle; data the next cycle.
 
-Each bank has a fixed-priority arbiter, described under "Data array
-priority" in the store buffer section below.
+Each bank has its own arbiter, described under "Data array priority" in the
+store buffer section below.
 
 Load pipe and MSHRs (per pipe ``p``)
 
@@ -356,13 +355,14 @@ write.
 Data array priority
 ~~~~~~~~~~~~~~~~~~~
 
-Each bank has a fixed-priority arbiter. The order of its requesters, with
-the locked store and atomic accesses first, is given in the chapter "State
-pipe", section "Line locks", because it sets the lock bound. The store port
-and the line port take all their selected banks or none. Their read data is
-on ``st_rdata_o`` and ``coh_rdata_o`` (all eight banks) in the cycle after
-the grant. The round robin between the S1 reads of the two pipes moves
-whenever an S1 read wins the bank.
+Each bank has its own arbiter. The ranks of its requesters and the longest
+wait of each are given in the chapter "State pipe", section "Line locks",
+because the locked store and atomic accesses rank first and set the lock
+bound. A line port, replay or S1 read refused 3 times in a row is raised
+above the plain ranks, so none of them can be kept out for long. The store
+port and the line port take all their selected banks or none. Their read
+data is on ``st_rdata_o`` and ``coh_rdata_o`` (all eight banks) in the cycle
+after the grant.
 
 Atomic unit
 -----------

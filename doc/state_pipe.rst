@@ -684,10 +684,22 @@ Each bank of ``gl_data_arr`` grants one requester a cycle, in this order.
 #. The store port: the partial-word read, and then the write, of the oldest
    granted store.
 #. The atomic port: the read, and then the write, of the locked access.
-#. Mispredict replay reads, pipe 0 before pipe 1.
+#. The state pipe's line port, once raised.
+#. Mispredict replay reads, once raised.
+#. S1 reads, once raised.
+#. Mispredict replay reads.
 #. The state pipe's line port: fill writes, and victim, snoop, owed and WbGo
    reads from the bank queue.
-#. S1 reads, round robin between the pipes.
+#. S1 reads.
+
+A requester is raised when it has been refused 3 times in a row, and it
+drops back when it is granted or stops asking. The line port and the S1
+reads count cycles. A replay read counts asks, because a refused replay asks
+again only two cycles later, after S2 has read its tags once more. Its count
+is kept over one cycle without an ask and cleared after two. Between the two
+pipes a raised read goes before a plain one, and otherwise round robin
+decides, with one pointer per bank for S1 reads and one for replays. A
+pointer moves past every winner.
 
 The line port takes all eight banks or none, so it is granted only when no
 requester above it asks for any bank. The store port takes all its selected
@@ -704,7 +716,68 @@ only when the first store's slot frees, and its first access comes at least
 four cycles after that. An atomic takes its bank in two single cycles with
 two free cycles between them. An S1 read or a line port operation that loses
 to a locked access asks again in the next cycle. A replay read that loses to
-it is asked again after S2 has read its tags once more, two cycles later.
+it is asked again two cycles later.
+
+Every other requester is granted within the bound below. A wait is counted
+from its first refusal and restarts in every cycle in which a locked access
+asks for the bank (for the line port, any bank), because the locked ports
+outrank everything for as long as their own runs last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Requester
+     - Refused at most
+     - Reason
+   * - line port
+     - 3 cycles
+     - Once raised, only a locked access can refuse it.
+   * - replay read
+     - 6 asks
+     - 3 refusals raise it. After that the other pipe's raised replay can win
+       once, and the raised line port twice, since after a grant the line
+       port needs 3 more refusals and so never takes two asks in a row.
+   * - S1 read
+     - 10 cycles
+     - 3 refusals raise it. The raised line port and each pipe's raised
+       replay need 3 refusals after each grant, so together they take at
+       most 3 of any 4 cycles. The other pipe's raised S1 read takes at most
+       one of the cycles left.
+
+With the store port's runs of at most 4 cycles, the line port is refused at
+most 7 cycles in a row. Under a flood of replays it still gets one cycle in
+four. A load that meets no other requester at its bank is granted at once,
+so the hit latencies of 3 and 4 cycles are unchanged.
+
+The concurrent assertions ``a_coh_wait``, ``a_coh_run``, ``a_replay_wait``
+and ``a_s1_wait`` in ``gl_data_arr`` check these bounds, and
+``a_coh_raised_first`` checks that a raised line port is refused only by a
+locked access. The store buffer testbench models the ranks, checks every
+grant and every wait in every cycle, and reports the longest waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Test (``make -C dv/st_buf run``)
+     - Line port, in a row
+     - Line port, restarted
+     - Replay, asks
+     - S1 read, cycles
+   * - ``TEST=replay_flood``, every pipe replays on bank 0 in every cycle
+     - 3 (3)
+     - 3 (3)
+     - 2 (1)
+     - none
+   * - ``TEST=busy_bank``, stores, replays, S1 reads and line port
+     - 7 (7)
+     - 3 (3)
+     - 4 (2)
+     - 7 (4)
+
+The figures are for the large build, and in parentheses for the small build
+(``CFG=small``), at ``SEED=1``.
 
 Lock bound
 ~~~~~~~~~~

@@ -136,6 +136,7 @@ module gl_st_buf_tb;
   int unsigned wake_err_pct;
   int unsigned load_pct;  // an S1 read, a replay read or a line port request per cycle
   bit load_on_stores;  // load reads aimed at the banks that the stores use
+  bit replay_flood;  // every pipe replays on bank 0 and the line port asks, in every cycle
   int unsigned install_pct;  // StWait answered by an install grant instead of a wake
   int unsigned bank_gnt_pct;
   int unsigned hold_pct;  // chance per cycle of toggling hold_i
@@ -323,6 +324,12 @@ module gl_st_buf_tb;
     end
     coh_req = pct() < load_pct;
     coh_row = load_row();
+    if (replay_flood) begin
+      s1_req  = '0;
+      s2_req  = '1;
+      s2_bank = '0;
+      coh_req = 1'b1;
+    end
   end
 
   function automatic logic [RowW-1:0] load_row();
@@ -407,13 +414,13 @@ module gl_st_buf_tb;
     longint           due;
   } exp_lost_t;
 
-  exp_mis_t    exp_mis                                                              [$];
-  exp_lost_t   exp_lost                                                             [$];
-  bit          hold_prev;
-  bit          op_waiting;  // op presented and stopped in the cycle before
+  exp_mis_t exp_mis[$];
+  exp_lost_t exp_lost[$];
+  bit hold_prev;
+  bit op_waiting;  // op presented and stopped in the cycle before
   int unsigned used_prev;  // lock slots in use in the cycle before
   int unsigned waiting_prev;  // entries waiting on an MSHR in the cycle before
-  gl_st_op_t   op_prev;
+  gl_st_op_t op_prev;
   int unsigned full_prev;  // occupancy bounds of the cycle before
   int unsigned full_high_prev;
   int unsigned stores_taken;
@@ -431,43 +438,158 @@ module gl_st_buf_tb;
   int unsigned run_max;
   int unsigned grant_race_hits;  // stores in the cycle of their line's StGrant
 
+  // BANK RANK MODEL
   // The ranks at a bank, from the specification: the store port, the atomic
-  // port (idle here), replay reads of pipe 0 then pipe 1, the line port, and
-  // S1 reads. The store port and the line port take all their banks or none.
+  // port (idle here), the raised line port, raised replays, raised S1 reads,
+  // replays, the line port and S1 reads. Round robin picks between the pipes,
+  // raised ones first, with the pointer past the last winner at each bank. The
+  // store port and the line port take all their banks or none.
+  localparam int unsigned CohRaise = 3;  // refused cycles in a row
+  localparam int unsigned ReplayRaise = 3;  // refused asks
+  localparam int unsigned S1Raise = 3;  // refused cycles in a row
+  localparam int unsigned CohWaitMax = CohRaise;  // refusals without a store access
+  localparam int unsigned ReplayWaitMax = ReplayRaise + 3;
+  localparam int unsigned S1WaitMax = S1Raise + 7;
+
+  int unsigned coh_refused;
+  int unsigned replay_refused                      [NumPipes];
+  bit          replay_asked                        [NumPipes];
+  int unsigned s1_refused                          [NumPipes];
+  int          s1_last                             [NumBanks];  // last S1 winner, -1 after reset
+  int          s2_last                             [NumBanks];
+
+  // waits, each restarted by a store port access at the bank (any bank for the line port)
+  int unsigned coh_wait;
+  int unsigned coh_run;  // refused cycles in a row
+  int unsigned replay_wait                         [NumPipes];
+  int unsigned s1_wait                             [NumPipes];
+  int unsigned coh_wait_max;
+  int unsigned coh_run_max;
+  int unsigned replay_wait_max;
+  int unsigned s1_wait_max;
+  int unsigned coh_granted;
+  int unsigned replay_granted                      [NumPipes];
+
+  function automatic void reset_ranks();
+    coh_refused = 0;
+    coh_wait = 0;
+    coh_run = 0;
+    for (int p = 0; p < NumPipes; p++) begin
+      replay_refused[p] = 0;
+      replay_asked[p] = 0;
+      s1_refused[p] = 0;
+      replay_wait[p] = 0;
+      s1_wait[p] = 0;
+    end
+    foreach (s1_last[b]) s1_last[b] = -1;
+    foreach (s2_last[b]) s2_last[b] = -1;
+  endfunction
+
+  function automatic int rr_pick(logic [NumPipes-1:0] asking, int last);
+    for (int p = last + 1; p < NumPipes; p++) if (asking[p]) return p;
+    for (int p = 0; p < NumPipes; p++) if (asking[p]) return p;
+    return -1;
+  endfunction
+
   function automatic void check_banks(longint n);
     logic [NumBanks-1:0] st_on;
     logic [NumBanks-1:0] taken;
+    logic [NumPipes-1:0] s1_expect;
     logic [NumPipes-1:0] s2_expect;
+    logic [NumPipes-1:0] s1_up;
+    logic [NumPipes-1:0] s2_up;
     bit                  coh_expect;
+    bit                  coh_up;
+    bit                  coh_blocked;
 
     st_on = bank_req ? bank_sel : '0;
     if (bank_gnt != bank_req)
       fail_at($sformatf("store port request %b, grant %b", bank_req, bank_gnt));
 
-    taken = st_on;
+    coh_up = coh_refused >= CohRaise;
     for (int p = 0; p < NumPipes; p++) begin
-      s2_expect[p] = s2_req[p] && !taken[s2_bank[p]];
-      if (s2_req[p]) taken[s2_bank[p]] = 1'b1;
+      s2_up[p] = replay_refused[p] >= ReplayRaise;
+      s1_up[p] = s1_refused[p] >= S1Raise;
     end
-    if (s2_gnt != s2_expect) fail_at($sformatf("replay grants %b, expected %b", s2_gnt, s2_expect));
 
-    coh_expect = coh_req && taken == '0;
-    if (coh_gnt != coh_expect)
-      fail_at($sformatf("line port grant %b, expected %b", coh_gnt, coh_expect));
+    // line port, raised or plain
+    taken = st_on;
+    coh_blocked = st_on != '0;
+    if (!coh_up) begin
+      for (int p = 0; p < NumPipes; p++) begin
+        if (s2_req[p] || (s1_req[p] && s1_up[p])) coh_blocked = 1;
+      end
+    end
+    coh_expect = coh_req && !coh_blocked;
     if (coh_expect) taken = '1;
 
+    // each bank
+    s1_expect = '0;
+    s2_expect = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      int unsigned asked = 0;
-      int unsigned given = 0;
+      logic [NumPipes-1:0] r_all;
+      logic [NumPipes-1:0] r_up;
+      logic [NumPipes-1:0] s_all;
+      logic [NumPipes-1:0] s_up;
+      int                  pick;
+      if (taken[b]) continue;
       for (int p = 0; p < NumPipes; p++) begin
-        if (!s1_req[p] || s1_bank[p] != BankW'(b)) continue;
-        asked++;
-        if (s1_gnt[p]) given++;
+        r_all[p] = s2_req[p] && s2_bank[p] == BankW'(b);
+        s_all[p] = s1_req[p] && s1_bank[p] == BankW'(b);
+        r_up[p]  = r_all[p] && s2_up[p];
+        s_up[p]  = s_all[p] && s1_up[p];
       end
-      if (given != ((asked != 0 && !taken[b]) ? 1 : 0))
-        fail_at(
-            $sformatf(
-            "bank %0d: %0d S1 reads asked, %0d granted, bank taken %b", b, asked, given, taken[b]));
+      if (r_up != '0 || (s_up == '0 && r_all != '0)) begin
+        pick = rr_pick((r_up != '0) ? r_up : r_all, s2_last[b]);
+        s2_expect[pick] = 1'b1;
+        s2_last[b] = pick;
+      end else if (s_all != '0) begin
+        pick = rr_pick((s_up != '0) ? s_up : s_all, s1_last[b]);
+        s1_expect[pick] = 1'b1;
+        s1_last[b] = pick;
+      end
+    end
+
+    if (coh_gnt != coh_expect)
+      fail_at($sformatf("line port grant %b, expected %b", coh_gnt, coh_expect));
+    if (s2_gnt != s2_expect) fail_at($sformatf("replay grants %b, expected %b", s2_gnt, s2_expect));
+    if (s1_gnt != s1_expect) fail_at($sformatf("S1 grants %b, expected %b", s1_gnt, s1_expect));
+
+    // raise counts
+    coh_refused = (coh_req && !coh_expect) ? coh_refused + 1 : 0;
+    for (int p = 0; p < NumPipes; p++) begin
+      if (s2_expect[p] || (!s2_req[p] && !replay_asked[p])) replay_refused[p] = 0;
+      else if (s2_req[p]) replay_refused[p]++;
+      s1_refused[p] = (s1_req[p] && !s1_expect[p]) ? s1_refused[p] + 1 : 0;
+    end
+
+    // waits against their bounds
+    if (coh_req && !coh_expect) begin
+      coh_run++;
+      coh_wait = (st_on != '0) ? 0 : coh_wait + 1;
+    end else begin
+      coh_run  = 0;
+      coh_wait = 0;
+    end
+    if (coh_expect) coh_granted++;
+    if (coh_run > coh_run_max) coh_run_max = coh_run;
+    if (coh_wait > coh_wait_max) coh_wait_max = coh_wait;
+    if (coh_wait > CohWaitMax) fail_at($sformatf("line port refused %0d times", coh_wait));
+    if (coh_run > CohRaise + StRunMax)
+      fail_at($sformatf("line port refused %0d cycles in a row", coh_run));
+    for (int p = 0; p < NumPipes; p++) begin
+      if (s2_expect[p]) replay_granted[p]++;
+      if (s2_expect[p] || (!s2_req[p] && !replay_asked[p])) replay_wait[p] = 0;
+      else if (s2_req[p]) replay_wait[p] = st_on[s2_bank[p]] ? 0 : replay_wait[p] + 1;
+      if (s1_req[p] && !s1_expect[p]) s1_wait[p] = st_on[s1_bank[p]] ? 0 : s1_wait[p] + 1;
+      else s1_wait[p] = 0;
+      if (replay_wait[p] > replay_wait_max) replay_wait_max = replay_wait[p];
+      if (s1_wait[p] > s1_wait_max) s1_wait_max = s1_wait[p];
+      if (replay_wait[p] > ReplayWaitMax)
+        fail_at($sformatf("pipe %0d replay refused %0d times", p, replay_wait[p]));
+      replay_asked[p] = s2_req[p];
+      if (s1_wait[p] > S1WaitMax)
+        fail_at($sformatf("pipe %0d S1 read refused %0d times", p, s1_wait[p]));
     end
 
     s1_granted += $countones(s1_gnt);
@@ -509,6 +631,7 @@ module gl_st_buf_tb;
     full_high_prev = 0;
     grant_cycles.delete();
     foreach (port_run[b]) port_run[b] = 0;
+    reset_ranks();
     hold_prev = hold;
     last_res_due = 0;
     bank_rdata <= '0;
@@ -821,6 +944,11 @@ module gl_st_buf_tb;
     $display(
         "%s seed %0d: write at most %0d cycles after StGrant, %0d bank requests refused by stores, store port run at most %0d",
         test_name, seed, land_max, store_refused_loads, run_max);
+    $display(
+        "%s seed %0d: line port refused at most %0d cycles in a row, %0d without a store access, %0d grants",
+        test_name, seed, coh_run_max, coh_wait_max, coh_granted);
+    $display("%s seed %0d: replay refused at most %0d asks, S1 read at most %0d cycles", test_name,
+             seed, replay_wait_max, s1_wait_max);
     if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;
@@ -850,6 +978,13 @@ module gl_st_buf_tb;
     wake_err_pct = 0;
     load_pct = 50;
     load_on_stores = 0;
+    replay_flood = 0;
+    coh_wait_max = 0;
+    coh_run_max = 0;
+    replay_wait_max = 0;
+    s1_wait_max = 0;
+    coh_granted = 0;
+    replay_granted = '{default: 0};
     install_pct = 0;
     inst_due = -1;
     inst_grants = 0;

@@ -235,6 +235,8 @@ task automatic test_busy_bank();
   require(store_refused_loads > 1000, "loads refused by the store port");
   require(run_max == StRunMax, "the longest store port run");
   require(s1_granted > 1000, "S1 reads granted between store accesses");
+endtask
+
 // Half the permission misses are granted by their install instead of woken,
 // with stores to the waiting lines arriving meanwhile. Ops still load, one at
 // a time while an entry waits, and every install grant finds a free slot.
@@ -248,6 +250,19 @@ task automatic test_install_grant();
   step(15000);
   require(inst_grants > 200, "install grants");
   $display("install_grant: %0d install grants of %0d grants", inst_grants, grants);
+endtask
+
+// Every pipe asks for a replay read of bank 0 and the line port asks for all
+// banks, in every cycle, with no stores. The line port must be raised after
+// exactly its bound of refusals, and the replays must still share the bank.
+task automatic test_replay_flood();
+  replay_flood = 1;
+  step(8000);
+  require(coh_run_max == CohRaise, "a line port wait of the full bound");
+  require(coh_granted > 1000, "a thousand line port grants");
+  for (int p = 0; p < NumPipes; p++) require(replay_granted[p] > 1000, "a thousand replays per pipe");
+  $display("replay_flood: line port refused at most %0d cycles in a row (bound %0d), %0d grants",
+           coh_run_max, CohWaitMax, coh_granted);
 endtask
 
 task automatic run_test(string name);
@@ -264,6 +279,7 @@ task automatic run_test(string name);
     "hold": test_hold();
     "locks": test_locks();
     "busy_bank": test_busy_bank();
+    "replay_flood": test_replay_flood();
     "install_grant": test_install_grant();
     default: fail($sformatf("no test %s", name));
   endcase
