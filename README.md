@@ -89,13 +89,34 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on each build), `test` (every
-unit and top-level test, `dv/run_tests.sh`, in parallel with one job per core),
-`elab` (Yosys with the slang frontend, failing on any latch, combinational
-loop, undriven or multiply driven net) and `mutants` (below). `.ci/run` checks
-the tools, installs what Debian provides, and calls it. Outside CI, `make
-model` runs the Murphi models with rumur, `make formal` the SymbiYosys proofs
-and `make synth` the synthesis.
+which runs six targets in turn and goes on after a failure:
+
+- `lint`: Verilator `-Wall` and slang on each build, as simulated and as
+  synthesized.
+- `test`: every unit and top-level test (`dv/run_tests.sh`), in parallel with
+  one job per core, with coverage counters in every image.
+- `elab`: Yosys with the slang frontend, failing on any latch, combinational
+  loop, undriven or multiply driven net.
+- `coverage`: the merged line, branch and cover point figures of the tests
+  that `test` ran (below).
+- `formal`: the SymbiYosys proofs.
+- `mutants`: all 30 rows of the mutant table (below).
+
+`.ci/run` checks the tools, installs what Debian provides (ccache among
+them), calls `make ci`, and then checks that each target ended cleanly and
+printed its closing figures: a clean lint and elaboration of both builds, the
+count of passed tests with none failed, the line, branch and cover point
+figures with a pass, a passed line for every proof in `formal/`, and every
+mutant row killed or waived. A missing figure fails the run. Outside CI, `make
+model` runs the Murphi models with rumur and `make synth` the synthesis.
+
+We have not timed a clean `make ci` of this release on an idle machine. Its
+two longest parts were timed on the shared 8-core machine, under a load of
+about 25 from other builds: every test with counters and `TEST_JOBS=3` (two
+runs, unit and top level apart, about 72 minutes with the image builds), and
+a clean `make mutants` with `MUTANT_JOBS=2` and a cold compiler cache (1,966
+s). With one job per core and no other load these figures will be much lower,
+but we cannot say whether the whole run stays near half an hour.
 
 Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc, and
 rumur for `make model`.
@@ -172,21 +193,70 @@ design has no synthesis figures yet (see the known issues).
 - `make formal` proves with SymbiYosys that the elastic buffer, the FIFO and
   the credit link lose, duplicate and reorder nothing (unbounded), and that no
   two MSHRs, queued misses or fill buffer lines hold one line (small build,
-  bounded at 7 cycles). It takes about 5 minutes and is not part of `make ci`.
+  bounded at 7 cycles). It takes about 5 minutes.
+- `make test` builds its images with Verilator line coverage (which counts
+  branches too) and the cover points of `dv/cover`, and every test writes its
+  counts to a folder of its own. `make coverage` merges them with
+  `verilator_coverage`, reports lines and branches of every RTL file, and
+  fails below 90% of either, when a cover point was never hit, or when a test
+  that ran left no counts. The proof harness simulations in `dv/formal` are
+  built by the formal Makefile without counters and are not counted. A line
+  or branch counts once per source position, hit if any instance in any build
+  hit it. Every exclusion is in `dv/cover/exclusions.tsv` with its reason, and
+  tests added only for coverage are in `dv/cover/tests.list`.
+- The counters cost time. We built the large top-level image both ways side
+  by side on a loaded machine (`make -C dv/tb build` with `COVERAGE` 0 and
+  1): 560 s plain and 677 s with counters, 21% more. The image of
+  `top_large_amo_random_s3`, run by hand with its arguments, took 6.0 to 6.9 s
+  of CPU time plain and 10.4 to 10.8 s with counters, so a test runs about
+  1.6 to 1.7 times as long. This is still less than running every test twice.
+
+- The figures below are from `make coverage` over every test of the lists
+  (259 tests, not counting the two known failures and the proof harness
+  simulations), all passing, from two `make test` runs of this release (the
+  unit tests, then the top-level tests after a change to the cover points).
+  Every RTL file with counted points is at 97.5% of lines or more and 93.8% of
+  branches or more, and `make coverage` prints the figures of each file.
+
+  | figure | hit | counted | share | target |
+  |---|---|---|---|---|
+  | lines | 1,421 | 1,424 | 99.8% | 90% |
+  | branches | 792 | 800 | 99.0% | 90% |
+  | cover points | 75 | 82 | | all |
+
+- The cover points are cover properties, and one covergroup for the sticky
+  error causes, bound into `gl_coh_decide` and `gl_l1d` from `dv/cover`. They
+  cover every transient condition of the snoop table under each snoop that
+  the home's grant rules can send, the hold window, each rare ordering of use
+  case 5, all MSHRs busy, a full store buffer, fill buffer and victim buffer,
+  every atomic op in both widths, every CBO in every stable state, each
+  sticky error cause and the error answers of loads and atomics, a flush-all
+  with misses in flight, and a reset during misses, all MSHRs busy, stores,
+  an atomic, a flush-all, victims and a snoop. Nothing counts before the first
+  reset ends. Seven were never hit, so `make coverage` fails (see the known
+  issues).
+
 - `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test
   bugs, one line each) to a copy of the RTL and runs the test named in its
   row. The table holds 30 rows drawn by `scripts/mutants_draw.py` across
-  the units, 15 of them in control logic. `make ci` runs the 19 rows of the
-  units with testbenches of their own (the common cells, `gl_fab`,
-  `gl_mshr`, `gl_coh` and `gl_st_buf`), and `make mutants-all` adds the 11
-  rows of the load pipe, tag array, data array and atomic unit, each of which
-  builds the whole top-level testbench. Of the 19 rows in `make ci`, 18 are
-  killed, and one in `gl_st_buf`, which changes only the reset value of a
-  payload flop, is waived with its reason in the table. Of the other 11, run
-  once with `make mutants-all`, nine are killed. Three of those (m25, m27,
-  m30) survived the test first named in their rows and now name the test that
-  kills them. One in the load pipe is waived with its reason (the second and
-  last waiver), and one in the flush walker survives (see the known issues).
+  the units, 15 of them in control logic, and `make ci` runs all of them. The
+  19 rows of the units with testbenches of their own (the common cells,
+  `gl_fab`, `gl_mshr`, `gl_coh` and `gl_st_buf`) build their unit
+  testbench. The 11 rows of the load pipe, tag array, data array and atomic
+  unit build the top-level testbench, on the small build wherever its test
+  kills the mutant (nine rows) and on the large build for m25, which only the
+  large build's test kills, and m28. These images are compiled at `-O0`,
+  without module inlining, and through ccache. The first build of each image
+  fills the cache, and the others wait for it, so a mutant that changes only
+  the C++ of its own module recompiles a few files (about 20 s). A mutant that
+  changes a module's header, which the precompiled header holds, still
+  recompiles every file.
+- Of the 30 rows, 27 are killed. m20 in `gl_st_buf`, which changes only the
+  reset value of a payload flop, and m23 in the load pipe are waived with
+  their reasons in the table (the two allowed waivers). m28 in the flush walker
+  survives (see the known issues), so `make mutants` fails. m25, m27 and m30
+  survived the test first named in their rows and name the test that kills
+  them.
 
 ## Throughput analysis
 
@@ -240,7 +310,7 @@ here.
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
 | Synthesis figures are from an earlier revision | The figures in the results predate the store buffer and the atomic unit. `make synth` on the complete RTL did not finish its technology mapping of the large build within the time available, so the timing of the store and atomic paths after synthesis is not known. The AMO's 64-bit add and compare have a stage of their own. |
 | No layout (`make pnr`) | The large build has over 300,000 cells after synthesis. A whole-block layout does not fit the flow's time, and the reduced-size or unit-by-unit layout and the netlist simulation from X are not built. |
-| Coverage is not measured | The requirements ask for 90% of lines and branches once every unit runs at the top level. No coverage target exists yet. |
+| Seven cover points are never hit, so `make coverage` fails | SnpShared or SnpUnique meeting a read wait (two points) needs the home to snoop the cache as owner of an E line whose Evict is still in flight while the cache reads the line again, and no test has met it. SnpInvalid meeting a clean pin in O (one point) needs a WriteClean open on an O line while a sharer upgrades, and no test has met it either. We believe a snoop cannot meet a converted Upgrade (three points) under the home's grant rules, because the snoop that converts the Upgrade removes the cache as holder and the cache is listed again only at its CompData. No proof was run, so those points stay. A reset during a flush-all is the next row. |
 | `gl_coh.sv`, `gl_mshr.sv` and `gl_l1d.sv` are past about 600 lines | Most of their length is ports and wiring between the stage and buffer modules; the decision logic is in the submodules. |
 | Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
 | A kill reaches `ld_rsp_valid_o` through logic | The specification lets a kill remove a response in its own cycle, so this output is not purely registered. The load request stop is the OR of the input buffer's stop register and the flush hold register. |
@@ -248,5 +318,4 @@ here.
 | The home model's final sweep handles at most 64 lines held by the cache | It snoops every held line at once and runs out of snoop ids above that, so random tests keep their line pools small. |
 | No test checks the snoop bound with chained LR windows (design review R8) | The random atomic tests run LRs among snoops, but only the snoop-bound tests check the 32-cycle figure, and they issue no LRs. |
 | Mutant m28 survives | It removes the reset of the flush walker's step counter. The walk sets the counter to zero before its first step, and the state pipe sees the counter only while a step is offered, so no test can tell. No equivalence proof was run, and both waivers are taken. |
-| `make ci` runs 19 of the 30 mutant rows | The rows of units tested only at the top level each need a full build of the top-level testbench, about ten minutes on two cores, which would take CI past its time. `make mutants-all` runs them. |
-| No random test resets the cache with atomics in flight | The atomic driver and the reference model handle it, but no test list entry does it. |
+| No test resets the cache during a flush-all | The testbench's register driver expects an answer to every request, and a reset loses a register request in flight, so a random test with frequent flush-alls and resets fails in the testbench (seed 86 of an `amo_reset` run with a flush-all every 5 atomics and 10 resets). `top_*_amo_reset` resets the cache with atomics in flight. |
