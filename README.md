@@ -167,12 +167,13 @@ design has no synthesis figures yet (see the known issues).
 
 ## Verification
 
-- `make test` runs 266 tests: the common cells (6), the fabric port (23), the
+- `make test` runs 268 tests: the common cells (6), the fabric port (23), the
   MSHRs (18), the state pipe (54), the store buffer (19), simulations of the
-  formal harnesses (7) and the top level (139, both builds). The top-level
-  testbench has a core model with a load queue, RETRY re-issue, kills, a TLB,
-  a committed-store driver and an atomic driver, a home model with its
-  directory and memory that follows the home's rules of the protocol chapter,
+  formal harnesses (7), the top level (139, both builds) and two top-level
+  tests added for coverage. The top-level testbench has a core model with a
+  load queue, RETRY re-issue, kills, a TLB, a committed-store driver and an
+  atomic driver, a home model with its directory and memory that follows the
+  home's rules of the protocol chapter,
   peer caches that load, store and run their own LR/SC loops, random bubbles
   and stops on every channel and a cycle watchdog. The C reference model in
   `dv/ref/` checks every load value against the coherence order of its line,
