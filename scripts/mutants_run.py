@@ -233,8 +233,15 @@ engine smtbmc bitwuzla
 
 
 def prove_equivalent(source, work, row, depth=10):
-    """eqy on the module of the row's file, the unchanged copy against the mutant."""
+    """eqy on the module of the row's file, the unchanged copy against the mutant, or the
+    proof target that the waiver names."""
     folder = work / f"{row['id']}_eqy"
+    target = re.search(r"proved by make ([\w-]+)", row["waiver"])
+    if target:
+        folder.mkdir(parents=True, exist_ok=True)
+        status, _ = run(f"make --no-print-directory {target.group(1)} OUT={shlex.quote(str(folder))}",
+                        ROOT, folder / "eqy.log", BUILD_TIMEOUT)
+        return status == 0
     prepare(source, folder / "gate")
     apply_mutant(folder / "gate", row)
     match = re.search(r"^module\s+(\w+)", (source / row["file"]).read_text(), re.MULTILINE)
