@@ -758,6 +758,8 @@ after that write's response returns ``BUSY`` as 1 until the flush has ended.
 
 1. At most 3 cycles after the write request transfers, the load request,
    store and atomic channels stop. Requests that transferred before that complete normally.
+   A load request that its port was already stopping then is still taken
+   once the port has room, and the port stops after it.
    The PA beats, the register channel and the kill input stay open.
 2. The walk starts when the store buffer, the load pipes, every MSHR, the
    pending-miss queue and the fill buffer are empty.

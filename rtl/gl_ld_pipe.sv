@@ -132,11 +132,13 @@ module gl_ld_pipe
   logic    req_eb_stop;
 
   // The hold is registered here so that the stop output stays a register's.
+  // It waits while the input buffer stops an offered request, because that
+  // request must stay offered to the buffer until the buffer takes it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= hold_i;
+      hold_q <= hold_i && (hold_q || !(ld_req_valid_i && req_eb_stop));
     end
   end
 
