@@ -248,7 +248,8 @@ unit tests.
        home keeps the line busy for good.
      - high
      - Only a fill without the error flag holds its CompAck.
-     - not yet covered
+     - ``top_*_store_lost``, whose directed test waits for the home to be
+       idle and fails on a read left without its CompAck.
    * - R23
      - A woken store joins a new ReadShared of a load each time it asks,
        because a peer keeps invalidating the line, and it is never granted.
