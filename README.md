@@ -245,7 +245,7 @@ here.
 | Owed snoop data has no time bound | Only the SnpResp must meet the 32-cycle budget. Under a flood of snoops that owe data, owed data can wait several hundred cycles for a free snoop data buffer line. |
 | The MSHRs do not check the granted state of a CompData | The protocol chapter calls M granted to a ReadShared, or S to a ReadUnique or a converted Upgrade, a protocol error. The MSHRs install what is granted. |
 | An Upgrade carries the first target's critical beat | The protocol chapter says `crit_beat` is zero on requests other than reads. The home ignores it there. |
-| The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean, the flush walker, the install grant, the new order of the owed read-out and four-cycle locks | These were added to the RTL or the specification after the model was written, and the model was not brought up to them. The model's notes list what it leaves out. |
+| The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean, the flush walker, the install grant, the new order of the owed read-out, and four-cycle locks in `make model` | These were added to the RTL or the specification after the model was written, and the model was not brought up to them. The model's notes list what it leaves out. A copy with four-cycle locks, run by hand, found no error in 8,790,494 states. |
 | Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. `make model-protocol3` checks three caches and two lines without the liveness property, whose pass does not finish there. It found no error in 19,863,659 states (5,107 s of search on two threads). |
 | A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
