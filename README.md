@@ -316,7 +316,7 @@ here.
 |---|---|
 | `top_large_stores_fill_error_s201` and `top_small_stores_fill_error_s201` fail | The reference model drops every live store of a line whose CompData carries the error flag, but the specification drops only the store buffer entry that waits on that fill. A store in a newer entry of the line survives, and a later load that sees it is flagged. The testbench is wrong here, not the cache. |
 | A woken store or atomic is not guaranteed its grant | After its Upgrade or fill is installed, it asks for the line again, and a snoop can take the line in between. Stores and atomics made progress in every test, but nothing bounds the number of rounds under contention. The LR/SC contention test allows 5,000 cycles per lock loop, a figure the specification does not give. |
-| The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean, the flush walker, the install grant, the new order of the owed read-out and four-cycle locks | These were added to the RTL or the specification after the model was written, and the model was not brought up to them. The model's notes list what it leaves out. |
+| The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean, the flush walker, the install grant, the new order of the owed read-out, and four-cycle locks in `make model` | These were added to the RTL or the specification after the model was written, and the model was not brought up to them. The model's notes list what it leaves out. A copy with four-cycle locks, run by hand, found no error in 8,790,494 states. |
 | Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. `make model-protocol3` checks three caches and two lines without the liveness property, whose pass does not finish there. It found no error in 19,863,659 states (5,107 s of search on two threads). |
 | A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
 | Owed snoop data is bounded only while the line port is granted | The bound of the state pipe chapter, section "Owed data", holds over runs in which DAT out accepts and the line port is granted whenever it asks. Load replays, store writes and AMO writes outrank the line port, so the core's traffic can add to the wait without a stated limit. |
