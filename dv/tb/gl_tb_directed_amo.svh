@@ -476,11 +476,20 @@
   longint unsigned flush_busy_seen;  // last read of BUSY 1, by its request's cycle
   longint unsigned flush_stop_checked;
   longint unsigned flush_late_stops[$];
+  bit [NumPipes-1:0] flush_held_load;  // a load the port stopped when the channel stopped
 
+  // A load request that its port was already stopping at the stop cycle is
+  // still taken once, as the interface chapter allows.
   always @(posedge clk) begin
     if (rst_n && flush_watch && cycle >= flush_sent + 3) begin
+      automatic bit [NumPipes-1:0] open_ports = ~ld_req_stop;
+      if (cycle == flush_sent + 3) flush_held_load = ld_req_valid & ld_req_stop;
+      for (int p = 0; p < NumPipes; p++) begin
+        if (open_ports[p] && flush_held_load[p] && ld_req_valid[p]) open_ports[p] = 1'b0;
+        if (!ld_req_valid[p] || !ld_req_stop[p]) flush_held_load[p] = 1'b0;
+      end
       flush_stop_checked++;
-      if (ld_req_stop != '1 || !st_stop || !amo_req_stop)
+      if (open_ports != '0 || !st_stop || !amo_req_stop)
         flush_late_stops.push_back(cycle);
     end
   end
