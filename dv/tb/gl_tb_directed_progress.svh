@@ -249,7 +249,7 @@
     int unsigned met[4];
     gl_tb_amo_item item;
     hammer_warm(4);
-    set_lr_hold(16);
+    set_lr_hold(LrHoldMax);
     u_amo.quiet_min = 1;
     for (int r = 0; r < int'(rounds); r++) begin
       for (int kind = 0; kind < 4; kind++) begin
@@ -431,7 +431,7 @@
     longint unsigned count[4];
     longint unsigned sc_passed = 0;
     gl_tb_amo_item item;
-    set_lr_hold(16);
+    set_lr_hold(LrHoldMax);
     u_amo.quiet_min = 1;
     for (int p = 0; p < int'(u_home.num_peers); p++) begin
       u_home.peers[p].pool.delete();
@@ -631,7 +631,7 @@
 
   task automatic test_lr_chain_snoops(int unsigned rounds);
     longint unsigned lrs_before = u_amo.per_op[AmoLr];
-    set_lr_hold(16);
+    set_lr_hold(LrHoldMax);
     u_amo.quiet_min = 1;
     for (int r = 0; r < int'(rounds); r++) begin
       logic [LineW-1:0] one[$];
