@@ -481,16 +481,19 @@
   // A load request that its port was already stopping at the stop cycle is
   // still taken once, as the interface chapter allows.
   always @(posedge clk) begin
+    if (rst_n && flush_watch && cycle == flush_sent + 2) flush_held_load = ld_req_valid & ld_req_stop;
     if (rst_n && flush_watch && cycle >= flush_sent + 3) begin
       automatic bit [NumPipes-1:0] open_ports = ~ld_req_stop;
-      if (cycle == flush_sent + 3) flush_held_load = ld_req_valid & ld_req_stop;
       for (int p = 0; p < NumPipes; p++) begin
         if (open_ports[p] && flush_held_load[p] && ld_req_valid[p]) open_ports[p] = 1'b0;
         if (!ld_req_valid[p] || !ld_req_stop[p]) flush_held_load[p] = 1'b0;
       end
       flush_stop_checked++;
-      if (open_ports != '0 || !st_stop || !amo_req_stop)
+      if (open_ports != '0 || !st_stop || !amo_req_stop) begin
         flush_late_stops.push_back(cycle);
+        tb_note(1, $sformatf("flush-all: open at cycle %0d, load ports %b, store %0d, atomic %0d",
+                             cycle, open_ports, !st_stop, !amo_req_stop));
+      end
     end
   end
 
