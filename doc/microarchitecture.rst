@@ -211,7 +211,10 @@ MSHRs and register file
 * ``err_fill_o`` with ``err_fill_line_o`` pulses for one cycle after the last
   beat of a CompData with the error flag.
 * ``err_proto_o`` pulses for one cycle after a DAT in beat or a Comp that no
-  MSHR expects has been dropped.
+  MSHR expects has been dropped, after the last beat of a CompData with a
+  grant error (once per CompData), and after a Comp taken as a grant error
+  (chapter "Fabric protocol", section "Grant checks"). The register file sets
+  ``ERR_STATUS.PROTOCOL`` from it.
 * The register file keeps the sticky bits and the address, so the MSHRs have
   no clear input.
 

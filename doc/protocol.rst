@@ -44,8 +44,10 @@ field         bits  meaning
 ``op``        3     ``gl_req_op_e``
 ``txn``       5     MSHR or victim buffer entry; zero for Evict
 ``line``      50    PA[55:6]
-``crit_beat`` 1     beat the home sends first; zero for an Upgrade and for
-                    every request that is not a read
+``crit_beat`` 1     beat the home sends first: PA[5] of the first target when
+                    that is a load, and zero when it is a store or atomic
+                    (every Upgrade and converted upgrade) and for every
+                    request that is not a read
 ============= ===== =============================================================
 
 SNP (``gl_snp_flit_t``)
@@ -255,11 +257,11 @@ arriving flit that the entry does not expect is a protocol error.
 condition       CompData           CompData with  Comp              WbGo         WbStale
                                    error
 =============== ================== ============== ================= ============ ============
-read wait,      fill buffer with   targets get    error             error        error
+read wait,      fill buffer with   targets get    grant error       error        error
 ReadShared      S or E; CompAck    ERROR; CompAck
-read wait,      fill buffer with   as above       error             error        error
+read wait,      fill buffer with   as above       grant error       error        error
 ReadUnique      E or M; CompAck
-converted       fill buffer with   as above       error             error        error
+converted       fill buffer with   as above       grant error       error        error
                 E or M; CompAck
 upgrade wait    error              error          write M, then     error        error
                                                   CompAck
@@ -295,8 +297,9 @@ count of an earlier WbGo.
 
 An error is handled the same way wherever it is found: the flit is dropped, the
 sticky protocol error bit is set and an assertion fires in simulation. The
-cache then carries on. A CompData whose grant does not fit its request is the
-exception, and the next section gives what happens to it. A CompData with its
+cache then carries on. A CompData whose grant does not fit its request and a
+Comp for an MSHR that waits for CompData are the exceptions, and the next
+section gives what happens to them. A CompData with its
 error flag set is not a protocol error: its load and atomic targets get ERROR,
 store buffer entries for the line are dropped with a sticky error and its
 address, nothing is installed and CompAck is still sent.
@@ -304,21 +307,20 @@ address, nothing is installed and CompAck is still sent.
 Grant checks
 ~~~~~~~~~~~~
 
-The MSHR checks the ``grant`` of every CompData beat that has no error flag
-against the request it sent. A converted upgrade counts as a ReadUnique,
-whichever op it carried on REQ. Comp carries no state and always grants M, so
-it has nothing to check.
+The MSHR checks the ``grant`` of every CompData against the request it sent. A
+converted upgrade counts as a ReadUnique, whichever op it carried on REQ. Comp
+carries no state and always grants M, so it has nothing to check when it
+answers an Upgrade.
 
 A grant that does not fit cannot simply be dropped like other unexpected
 flits. The home has already changed its directory and will send no second
 answer, so dropping the CompData would leave the MSHR and its targets waiting
 for good. The cache therefore takes the data, sets the sticky protocol error
 bit (``ERR_STATUS.PROTOCOL``) and installs the state in the table below
-instead of the grant. The fill buffer line holds that state from the first
-beat, so a snoop that meets the line before its install is answered for it. We
-chose each state so that the cache never holds more than the home can have
-recorded and never drops dirty data that the home believes it holds. No
-simulation assertion fires for a grant, so that a testbench can inject one.
+instead of the grant. We chose each state so that the cache never holds more
+than the home can have recorded and never drops dirty data that the home
+believes it holds. No simulation assertion fires for a grant error, so that a
+testbench can inject one.
 
 =============================== ============== ====== ===========================
 request                         grant          error  installed
@@ -345,12 +347,37 @@ The reasons are these.
   recorded for this cache, so nothing is installed. The line is not kept, and
   no way can ever write over data that another cache owns.
 
+The state is decided by the grant of the first beat, which the fill buffer
+line keeps. A second beat whose grant differs from the first is still taken
+as data, and it is a grant error as well. The installed state stays the one
+of the first beat.
+
 In every case CompAck is sent as usual, load targets are answered with the
 CompData's data, and store and atomic targets are woken when the install pass
 ends, as after a correct grant. A woken store or atomic then asks the
 state pipe for its line again and is handled as any new request, so no target
-waits for an answer that will not come. Grants with the error flag set are not
-checked, since such a CompData installs nothing.
+waits for an answer that will not come. Grants are not checked when either
+beat carries the error flag, since such a CompData installs nothing.
+
+A Comp that reaches an MSHR waiting for CompData (a ReadShared, a ReadUnique,
+or an Upgrade already converted) before any beat has arrived is a grant error
+too. Dropping it would again leave the MSHR waiting for good, because the
+home believes the transaction answered. The MSHR takes a fill buffer line for
+it as soon as one is free, ahead of the first beat of any CompData, and frees.
+The cache sends CompAck, installs nothing, answers the load targets with
+ERROR, since there is no data, and wakes the store and atomic targets two
+cycles after it took the line, without the fill error. A Comp that arrives
+after a beat of the CompData is dropped as unexpected.
+
+A home that sends the CompData after such a Comp breaks the CompAck rule
+below, because its transaction on that ``txn`` was closed by the CompAck.
+While the ``txn`` is free, or still held by the MSHR that took the Comp, the
+beats are dropped as unexpected flits. Once the MSHR has been given a new
+read, the cache takes them as that read's answer and cannot tell the fault.
+
+Every CompData with a grant error sets the protocol error once, one cycle
+after its last beat, and so does every Comp taken as a grant error, one cycle
+after it arrives.
 
 Cache ordering rules
 --------------------

@@ -215,11 +215,13 @@ line busy until it arrives. Three rules give the bound.
 DAT out takes the snoop data buffer lines ahead of the victim buffer, and
 sends the two beats of a line back to back.
 
-The bound holds over any run of cycles in which DAT out accepts a beat in
-every cycle and the line port of the data array is granted in every cycle in
-which it asks. Within such a run, every owed line leaves DAT out (its second
-beat transfers) within ``OwedBound`` cycles of the later of the run's start
-and the T2 cycle that left it owed.
+The bound is stated for an owed line from the T2 cycle that left it owed to
+the cycle in which its second beat leaves DAT out. The wait is at most
+``OwedBound`` cycles plus the stalls in that interval. A stall is a cycle in
+which the line port asks and is refused, or in which DAT out holds a beat
+that is stopped. Each stall holds back the read-out queue or DAT out by one
+cycle and adds nothing else, because neither takes work from a newer owed
+line while it waits.
 
 .. list-table::
    :header-rows: 1
@@ -271,20 +273,24 @@ The read-out ranks above SNP in only while a snoop data buffer line is free,
 that is at most once per line that DAT out sends, so it takes at most every
 second T0 cycle from snoops while DAT out is open, and none while DAT out
 stops. Snoop answers, which must meet the 32-cycle bound with DAT out held,
-do not depend on it. A cycle in which DAT out stops or the line port is
-refused ends the run, and no bound is given across it. The line port ranks
-below load replays, store writes and AMO writes (chapter "Microarchitecture",
-section "Data array priority"), so the time that the core's traffic takes
-from it adds to the wait.
+do not depend on it. The line port ranks below the core's accesses to the
+banks, whose ranks and waits are given in the section "Line locks", so the
+core's traffic adds stalls. DAT out stops only while the home withholds
+credit.
 
 The concurrent assertion ``a_owed_bound`` in ``gl_coh`` counts, per snoop
-id, the cycles of the current run since the line became owed and fires when
-a line has not left after ``OwedBound`` cycles. The unit tests
+id, the cycles since the line became owed that are not stalls, and fires
+when a line has not left after ``OwedBound`` of them. The unit tests
 ``coh_owed_bound`` and ``coh_small_owed_bound`` offer a SnpShared to a line
-in O or M in every cycle with DAT out and the line port always open, and
-measure each line from the snoop's entry into the testbench's SNP queue to
-its last SnpData beat. In ``make test`` nearly every one of the 1,152 snoops
-left its data owed, and the longest wait was 38 cycles in both builds.
+in O or M in every cycle. In the first part DAT out and the line port are
+always open, and each line is measured from the snoop's entry into the
+testbench's SNP queue to its last SnpData beat. In the second part the
+testbench refuses the line port for a partial-word store (a read and, three
+cycles later, a write) to a random bank every 20 cycles and stops DAT out in
+30% of the cycles at random. Each owed line is then measured from the state
+write that left it owed, less the stalls that the testbench counts at the
+ports. In ``make test`` nearly every one of the 1,152 snoops of the first
+part left its data owed, and the longest wait was 38 cycles in both builds.
 Before these rules, the same test measured 244 cycles in the large build.
 
 T1: compare and decide
