@@ -208,6 +208,7 @@ module gl_mshr
   logic         [ NumMshr-1:0]               mshr_wait_comp;
   logic         [ NumMshr-1:0]               mshr_granted;
   logic         [ NumMshr-1:0]               mshr_acking;
+  logic         [ NumMshr-1:0]               mshr_void;
   logic         [ NumMshr-1:0]               mshr_has_fb;
   logic         [ NumMshr-1:0][  FbIdxW-1:0] mshr_fb;
   logic         [ NumMshr-1:0][NumBeats-1:0] mshr_beat;
@@ -230,6 +231,7 @@ module gl_mshr
   logic         [   NumFb-1:0][    IdxW-1:0] fb_txn;
   logic         [   NumFb-1:0][    CntW-1:0] fb_count;
   gl_moesi_e    [   NumFb-1:0]               fb_inst_grant;
+  logic         [   NumFb-1:0][         2:0] fb_grant_code;
   logic         [  FbIdxW-1:0]               fb_alloc_index;
   logic                                      fill_failed;
   logic         [   NumSt-1:0]               fill_wake;
@@ -336,24 +338,48 @@ module gl_mshr
     dat_fb = dat_needs_fb ? fb_alloc_index : mshr_fb[dat_index];
   end
 
+  // VOIDED READS
+  // A read answered by Comp takes the lowest free fill buffer line ahead of any first beat,
+  // so that it cannot be starved by a stream of fills.
+  logic            void_pending;
+  logic            void_take;
+  logic [IdxW-1:0] void_index;
+
+  always_comb begin
+    void_index = '0;
+    for (int i = NumMshr - 1; i >= 0; i--) begin
+      if (mshr_void[i]) void_index = IdxW'(i);
+    end
+  end
+
+  assign void_pending = |mshr_void;
+  assign void_take    = void_pending && (|fb_free);
+
   // A first beat needs a free fill buffer line, and only a first beat is stopped for one;
   // stopping a second beat too could deadlock with every line half filled.
-  assign dat_stop_o = dat_needs_fb && !(|fb_free);
+  assign dat_stop_o = dat_needs_fb && (!(|fb_free) || void_pending);
   assign dat_fire   = dat_valid_i && !dat_stop_o;
   assign dat_take   = dat_fire && dat_expected;
 
   // GRANT CHECK
   // A grant that does not fit the request is taken, not dropped, because the home sends no
   // second answer. The state installed is one that the home's directory can hold for us.
-  logic      dat_unique;  // ReadUnique or converted upgrade
-  gl_moesi_e dat_grant;
-  logic      grant_bad;
+  // Both beats are judged by the first beat's grant, and a second beat that differs is
+  // flagged with the last beat.
+  logic            dat_unique;  // ReadUnique or converted upgrade
+  logic      [2:0] grant_code;
+  logic            grant_differs;
+  gl_moesi_e       dat_grant;
+  logic            grant_bad;
+  logic            grant_fault;
 
   always_comb begin
-    dat_unique = mshr_op[dat_index] != ReqReadShared;
-    dat_grant  = MoesiI;
-    grant_bad  = 1'b1;
-    case (dat_flit_i.grant)
+    dat_unique    = mshr_op[dat_index] != ReqReadShared;
+    grant_code    = dat_needs_fb ? dat_flit_i.grant : fb_grant_code[mshr_fb[dat_index]];
+    grant_differs = !dat_needs_fb && dat_flit_i.grant != grant_code;
+    dat_grant     = MoesiI;
+    grant_bad     = 1'b1;
+    case (gl_moesi_e'(grant_code))
       MoesiS: begin
         dat_grant = MoesiS;
         grant_bad = dat_unique;
@@ -371,21 +397,27 @@ module gl_mshr
         grant_bad = 1'b1;
       end
     endcase
-    if (dat_flit_i.error) grant_bad = 1'b0;
+    grant_fault = dat_take && dat_last && !fill_failed && (grant_bad || grant_differs);
   end
 
   // COMP IN
+  // A Comp for a read with no beat in is a grant error. A beat taken in the same cycle
+  // comes first, and the Comp is then dropped.
   logic comp_take;
+  logic comp_void;
   logic comp_bad;
 
   assign comp_stop_o = 1'b0;
 
   always_comb begin
     logic [IdxW-1:0] index;
+    logic            known;
     index = comp_flit_i.txn[IdxW-1:0];
-    comp_take = comp_valid_i && comp_flit_i.op == RspComp && comp_flit_i.txn[TxnW-1:IdxW] == '0 &&
-        32'(index) < NumMshr && mshr_wait_comp[index] && !mshr_has_fb[index];
-    comp_bad = comp_valid_i && !comp_take;
+    known = comp_valid_i && comp_flit_i.op == RspComp && comp_flit_i.txn[TxnW-1:IdxW] == '0 &&
+        32'(index) < NumMshr && !mshr_has_fb[index];
+    comp_take = known && mshr_wait_comp[index];
+    comp_void = known && mshr_wait_data[index] && !(dat_take && dat_index == index);
+    comp_bad = comp_valid_i && !comp_take && !comp_void;
   end
 
   // INSTALL OUT
@@ -510,7 +542,11 @@ module gl_mshr
     .dat_last_i         (dat_last),
     .dat_fb_i           (dat_fb),
     .comp_take_i        (comp_take),
+    .comp_void_i        (comp_void),
     .comp_index_i       (comp_flit_i.txn[IdxW-1:0]),
+    .void_take_i        (void_take),
+    .void_index_i       (void_index),
+    .list_index_i       (void_take ? void_index : dat_index),
     .inst_fire_i        (inst_fire_upgrade),
     .inst_index_i       (inst_upgrade_index),
     .inst_done_i        (inst_done_upgrade),
@@ -527,6 +563,7 @@ module gl_mshr
     .wait_comp_o        (mshr_wait_comp),
     .granted_o          (mshr_granted),
     .acking_o           (mshr_acking),
+    .void_o             (mshr_void),
     .has_fb_o           (mshr_has_fb),
     .fb_o               (mshr_fb),
     .beat_o             (mshr_beat),
@@ -568,10 +605,13 @@ module gl_mshr
     .beat_count_i     (beat_count),
     .beat_i           (dat_beat),
     .beat_grant_i     (dat_grant),
+    .beat_grant_code_i(dat_flit_i.grant),
     .beat_error_i     (dat_flit_i.error),
     .beat_data_i      (dat_flit_i.data),
     .alloc_entry_o    (fb_alloc_index),
     .line_failed_o    (fill_failed),
+    .void_valid_i     (void_take),
+    .void_txn_i       (void_index),
     .merge_i          (to_fb),
     .merge_entry_i    (to_index),
     .merge_slot_i     (to_slot),
@@ -596,6 +636,7 @@ module gl_mshr
     .txn_o            (fb_txn),
     .count_o          (fb_count),
     .inst_grant_o     (fb_inst_grant),
+    .grant_code_o     (fb_grant_code),
     .fb_valid_o       (fb_valid_o),
     .fb_line_o        (fb_line_o),
     .fb_state_o       (fb_state_o),
@@ -621,8 +662,8 @@ module gl_mshr
     amo_wake_d      = fill_amo_wake || upgrade_amo_wake;
     amo_wake_err_d  = fill_amo_wake_err;
     err_fill_d      = fill_failed;
-    err_fill_line_d = fill_failed ? beat_line : err_fill_line_q;
-    err_proto_d     = (dat_fire && !dat_expected) || (dat_take && grant_bad) || comp_bad;
+    err_fill_line_d = fill_failed ? mshr_line[dat_index] : err_fill_line_q;
+    err_proto_d     = (dat_fire && !dat_expected) || grant_fault || comp_void || comp_bad;
   end
 
   // REGISTERS
@@ -751,13 +792,24 @@ module gl_mshr
   a_upgrade_crit_zero :
   assert property (req_valid_o && req_flit_o.op == ReqUpgrade |-> !req_flit_o.crit_beat);
 
-  // a bad grant is flagged, a ReadShared never gets M, and a grant is changed only when bad
+  // A bad grant or a second beat that differs is flagged once, with the last beat of a line
+  // that did not fail. A ReadShared never gets M, and a grant is changed only when bad.
   a_grant_flagged :
-  assert property (dat_take && grant_bad |=> err_proto_o);
+  assert property (dat_take && dat_last && !fill_failed && grant_bad |=> err_proto_o);
+  a_grant_differs_flagged :
+  assert property (dat_take && dat_last && !fill_failed && grant_differs |=> err_proto_o);
   a_grant_shared_not_m :
   assert property (dat_take && !dat_unique |-> dat_grant != MoesiM);
   a_grant_kept :
-  assert property (dat_take && !dat_flit_i.error && !grant_bad |-> dat_grant == dat_flit_i.grant);
+  assert property (dat_take && dat_needs_fb && !grant_bad |-> dat_grant == dat_flit_i.grant);
+
+  // a Comp for a read is flagged, and the read takes a line before any first beat
+  a_void_flagged :
+  assert property (comp_void |=> err_proto_o);
+  a_void_first :
+  assert property (void_pending |-> !(dat_take && dat_needs_fb));
+  a_void_taken :
+  assert property (void_pending && (|fb_free) |-> void_take);
 
   // state pipe completes only what it was given, fills are checked in the fill buffer
   a_inst_done_known :

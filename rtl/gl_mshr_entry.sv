@@ -48,7 +48,11 @@ module gl_mshr_entry
   input logic              dat_last_i,
   input logic [FbIdxW-1:0] dat_fb_i,
   input logic              comp_take_i,
+  input logic              comp_void_i,          // Comp for a read, taken as a grant error
   input logic [  IdxW-1:0] comp_index_i,
+  input logic              void_take_i,          // voided read hands its list over
+  input logic [  IdxW-1:0] void_index_i,
+  input logic [  IdxW-1:0] list_index_i,
   input logic              inst_fire_i,          // upgrade install taken
   input logic [  IdxW-1:0] inst_index_i,
   input logic              inst_done_i,          // upgrade install written
@@ -67,6 +71,7 @@ module gl_mshr_entry
   output logic       [NumMshr-1:0]               wait_comp_o,
   output logic       [NumMshr-1:0]               granted_o,    // upgrade install not taken
   output logic       [NumMshr-1:0]               acking_o,     // CompAck not yet sent
+  output logic       [NumMshr-1:0]               void_o,       // waits for a fill buffer line
   output logic       [NumMshr-1:0]               has_fb_o,
   output logic       [NumMshr-1:0][  FbIdxW-1:0] fb_o,
   output logic       [NumMshr-1:0][NumBeats-1:0] beat_o,
@@ -107,7 +112,8 @@ module gl_mshr_entry
     MsComp  = 3'd3,  // upgrade waits for Comp
     MsGrant = 3'd4,  // upgrade granted, install not yet taken
     MsInst  = 3'd5,  // upgrade install in the state pipe
-    MsAck   = 3'd6   // upgrade written, CompAck not yet sent
+    MsAck   = 3'd6,  // upgrade written, CompAck not yet sent
+    MsVoid  = 3'd7   // read answered by Comp, waits for a fill buffer line
   } mshr_state_e;
 
   typedef struct packed {
@@ -161,9 +167,10 @@ module gl_mshr_entry
       wait_comp_o[i] = state_q[i] == MsComp;
       granted_o[i] = state_q[i] == MsGrant;
       acking_o[i] = state_q[i] == MsAck;
+      void_o[i] = state_q[i] == MsVoid;
       line_o[i] = miss_q[i].line;
       op_o[i] = miss_q[i].op;
-      crit_beat_o[i] = miss_q[i].op != ReqUpgrade && miss_q[i].list.tgt[0].offset[OffW-1];
+      crit_beat_o[i] = miss_q[i].list.tgt[0].kind == TgtLoad && miss_q[i].list.tgt[0].offset[OffW-1];
       count_o[i] = miss_q[i].list.count;
       perm_o[i] = '0;
       for (int unsigned t = 0; t < NumTgt; t++) begin
@@ -315,6 +322,8 @@ module gl_mshr_entry
       end
 
       if (comp_take_i && comp_index_i == IdxW'(i)) state_d[i] = MsGrant;
+      if (comp_void_i && comp_index_i == IdxW'(i)) state_d[i] = MsVoid;
+      if (void_take_i && void_index_i == IdxW'(i)) state_d[i] = MsFree;
       if (inst_fire_i && inst_index_i == IdxW'(i)) state_d[i] = MsInst;
       if (inst_done_i && inst_done_index_i == IdxW'(i) && state_q[i] == MsInst) state_d[i] = MsAck;
       if (ack_free_i && ack_free_index_i == IdxW'(i)) state_d[i] = MsFree;
@@ -349,20 +358,21 @@ module gl_mshr_entry
   end
 
   // LIST HANDED TO THE FILL BUFFER
-  // A first beat never meets an allocation or a queue head in its own MSHR, so its list is
-  // built from the registered entry and this cycle's merges, off the allocation path.
+  // A first beat or a voided read never meets an allocation or a queue head in its own MSHR,
+  // so its list is built from the registered entry and this cycle's merges, off the
+  // allocation path.
   always_comb begin
-    beat_line_o  = miss_q[dat_index_i].line;
-    beat_utag_o  = miss_q[dat_index_i].utag;
-    beat_tgt_o   = miss_q[dat_index_i].list.tgt;
-    beat_dead_o  = miss_q[dat_index_i].list.dead;
-    beat_count_o = miss_q[dat_index_i].list.count;
+    beat_line_o  = miss_q[list_index_i].line;
+    beat_utag_o  = miss_q[list_index_i].utag;
+    beat_tgt_o   = miss_q[list_index_i].list.tgt;
+    beat_dead_o  = miss_q[list_index_i].list.dead;
+    beat_count_o = miss_q[list_index_i].list.count;
     for (int unsigned t = 0; t < NumTgt; t++) begin
       if (kill_hits(ld_kill_valid_i, ld_kill_i, beat_tgt_o[t].kind, beat_tgt_o[t].id))
         beat_dead_o[t] = 1'b1;
     end
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (to_mshr_i[r] && to_index_i[r] == dat_index_i) begin
+      if (to_mshr_i[r] && to_index_i[r] == list_index_i) begin
         beat_tgt_o[to_slot_i[r]] = req_tgt_i[r];
         beat_dead_o[to_slot_i[r]] =
             kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt_i[r].kind, req_tgt_i[r].id);
@@ -451,6 +461,17 @@ module gl_mshr_entry
   // the state pipe completes only the upgrades it was given
   a_inst_done_known :
   assert property (inst_done_i |-> state_q[inst_done_index_i] == MsInst);
+  // a Comp is taken as a grant error only by a read with no beat in, which then frees
+  // when it hands its list over
+  a_void_from_read :
+  assert property (comp_void_i |-> state_q[comp_index_i] == MsData && !has_fb_q[comp_index_i]);
+  a_void_frees :
+  assert property (void_take_i |-> state_q[void_index_i] == MsVoid &&
+      state_d[void_index_i] == MsFree);
+  // only a load target asks for a critical beat
+  a_crit_load_only :
+  assert property (req_valid_i && miss_q[req_index_i].list.tgt[0].kind != TgtLoad |->
+      !crit_beat_o[req_index_i]);
 `endif
 
 endmodule

@@ -17,22 +17,27 @@ module gl_mshr_fill
   input logic rst_ni,
 
   // BEATS FROM DAT IN
-  input  logic                   beat_valid_i,   // an expected beat transfers
-  input  logic                   beat_first_i,   // takes a free entry
+  input  logic                   beat_valid_i,       // an expected beat transfers
+  input  logic                   beat_first_i,       // takes a free entry
   input  logic                   beat_last_i,
   input  logic      [FbIdxW-1:0] beat_entry_i,
   input  logic      [  IdxW-1:0] beat_txn_i,
   input  logic      [ LineW-1:0] beat_line_i,
   input  logic      [ UtagW-1:0] beat_utag_i,
-  input  gl_tgt_t   [NumTgt-1:0] beat_tgt_i,     // handed over by the MSHR
+  input  gl_tgt_t   [NumTgt-1:0] beat_tgt_i,         // handed over by the MSHR
   input  logic      [NumTgt-1:0] beat_dead_i,
   input  logic      [  CntW-1:0] beat_count_i,
-  input  logic                   beat_i,         // beat index in the line
+  input  logic                   beat_i,             // beat index in the line
   input  gl_moesi_e              beat_grant_i,
+  input  logic      [       2:0] beat_grant_code_i,
   input  logic                   beat_error_i,
   input  logic      [ BeatW-1:0] beat_data_i,
   output logic      [FbIdxW-1:0] alloc_entry_o,
-  output logic                   line_failed_o,  // this last beat ends a failed fill
+  output logic                   line_failed_o,      // this last beat ends a failed fill
+
+  // READ ANSWERED BY COMP, NO DATA
+  input logic            void_valid_i,  // takes the entry at alloc_entry_o
+  input logic [IdxW-1:0] void_txn_i,
 
   // MERGES
   input logic    [NumReq-1:0]            merge_i,
@@ -58,13 +63,14 @@ module gl_mshr_fill
 
   // ENTRY STATUS
   output logic      [NumFb-1:0]           free_o,
-  output logic      [NumFb-1:0]           seen_o,       // open, full or installing
+  output logic      [NumFb-1:0]           seen_o,        // open, full or installing
   output logic      [NumFb-1:0]           open_o,
   output logic      [NumFb-1:0]           full_o,
-  output logic      [NumFb-1:0]           ack_o,        // CompAck owed
+  output logic      [NumFb-1:0]           ack_o,         // CompAck owed
   output logic      [NumFb-1:0][IdxW-1:0] txn_o,
   output logic      [NumFb-1:0][CntW-1:0] count_o,
-  output gl_moesi_e [NumFb-1:0]           inst_grant_o, // as received
+  output gl_moesi_e [NumFb-1:0]           inst_grant_o,  // as decided at the first beat
+  output logic      [NumFb-1:0][     2:0] grant_code_o,  // first beat's grant field
 
   // FILL BUFFER VIEW
   output logic      [NumFb-1:0]               fb_valid_o,
@@ -136,6 +142,8 @@ module gl_mshr_fill
   gl_moesi_e [NumFb-1:0]               grant_d;
   gl_moesi_e [NumFb-1:0]               inst_grant_q;
   gl_moesi_e [NumFb-1:0]               inst_grant_d;
+  logic      [NumFb-1:0][         2:0] grant_code_q;
+  logic      [NumFb-1:0][         2:0] grant_code_d;
   logic      [NumFb-1:0][NumBeats-1:0] beat_q;
   logic      [NumFb-1:0][NumBeats-1:0] beat_d;
   logic      [NumFb-1:0][NumBeats-1:0] err_q;
@@ -178,6 +186,7 @@ module gl_mshr_fill
       fb_data_o[f]    = data_q[f];
       fb_utag_o[f]    = utag_q[f];
       inst_grant_o[f] = inst_grant_q[f];
+      grant_code_o[f] = grant_code_q[f];
       ack_o[f]        = ack_q[f] & ~ack_hold_q[f];
       fb_perm_o[f]    = perm_of(tgt_q[f], count_q[f]);
       txn_o[f]        = txn_q[f];
@@ -251,6 +260,7 @@ module gl_mshr_fill
     data_d       = data_q;
     grant_d      = grant_q;
     inst_grant_d = inst_grant_q;
+    grant_code_d = grant_code_q;
     beat_d       = beat_q;
     err_d        = err_q;
     txn_d        = txn_q;
@@ -279,26 +289,46 @@ module gl_mshr_fill
     // the first beat takes the MSHR's targets, with those merged in this cycle
     if (beat_valid_i) begin
       if (beat_first_i) begin
-        st_d[beat_entry_i]    = FbOpen;
-        line_d[beat_entry_i]  = beat_line_i;
-        utag_d[beat_entry_i]  = beat_utag_i;
-        tgt_d[beat_entry_i]   = beat_tgt_i;
-        dead_d[beat_entry_i]  = beat_dead_i;
-        count_d[beat_entry_i] = beat_count_i;
-        done_d[beat_entry_i]  = '0;
-        beat_d[beat_entry_i]  = '0;
-        err_d[beat_entry_i]   = '0;
-        txn_d[beat_entry_i]   = beat_txn_i;
+        st_d[beat_entry_i]         = FbOpen;
+        line_d[beat_entry_i]       = beat_line_i;
+        utag_d[beat_entry_i]       = beat_utag_i;
+        tgt_d[beat_entry_i]        = beat_tgt_i;
+        dead_d[beat_entry_i]       = beat_dead_i;
+        count_d[beat_entry_i]      = beat_count_i;
+        done_d[beat_entry_i]       = '0;
+        beat_d[beat_entry_i]       = '0;
+        err_d[beat_entry_i]        = '0;
+        txn_d[beat_entry_i]        = beat_txn_i;
+        // the first beat's grant decides the line's state
+        grant_d[beat_entry_i]      = beat_grant_i;
+        inst_grant_d[beat_entry_i] = beat_grant_i;
+        grant_code_d[beat_entry_i] = beat_grant_code_i;
       end
       data_d[beat_entry_i][beat_i*BeatW+:BeatW] = beat_data_i;
       beat_d[beat_entry_i][beat_i]              = 1'b1;
       err_d[beat_entry_i][beat_i]               = beat_error_i;
-      grant_d[beat_entry_i]                     = beat_grant_i;
-      inst_grant_d[beat_entry_i]                = beat_grant_i;
       if (beat_last_i) begin
         ack_d[beat_entry_i] = 1'b1;
         st_d[beat_entry_i]  = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
       end
+    end
+
+    // A voided read drains at once, with both halves flagged so that its loads get ERROR.
+    if (void_valid_i) begin
+      st_d[alloc_entry_o]         = FbDrain;
+      line_d[alloc_entry_o]       = beat_line_i;
+      utag_d[alloc_entry_o]       = beat_utag_i;
+      tgt_d[alloc_entry_o]        = beat_tgt_i;
+      dead_d[alloc_entry_o]       = beat_dead_i;
+      count_d[alloc_entry_o]      = beat_count_i;
+      done_d[alloc_entry_o]       = '0;
+      beat_d[alloc_entry_o]       = '1;
+      err_d[alloc_entry_o]        = '1;
+      txn_d[alloc_entry_o]        = void_txn_i;
+      grant_d[alloc_entry_o]      = MoesiI;
+      inst_grant_d[alloc_entry_o] = MoesiI;
+      ack_d[alloc_entry_o]        = 1'b1;
+      ack_hold_d[alloc_entry_o]   = 1'b0;
     end
 
     for (int unsigned r = 0; r < NumReq; r++) begin
@@ -350,6 +380,8 @@ module gl_mshr_fill
   // beat, from the registered list, so that targets merged with that beat are included.
   logic              failed_q;
   logic [FbIdxW-1:0] failed_entry_q;
+  logic              void_q;
+  logic [FbIdxW-1:0] void_entry_q;
 
   always_comb begin
     st_wake_o      = '0;
@@ -369,6 +401,11 @@ module gl_mshr_fill
           st_wake_err_o[tgt_q[failed_entry_q][t].id[StIdxW-1:0]] = 1'b1;
         if (tgt_q[failed_entry_q][t].kind == TgtAmo) amo_wake_err_o = 1'b1;
       end
+      if (void_q && t < 32'(count_q[void_entry_q])) begin
+        if (tgt_q[void_entry_q][t].kind == TgtStore && 32'(tgt_q[void_entry_q][t].id) < NumSt)
+          st_wake_o[tgt_q[void_entry_q][t].id[StIdxW-1:0]] = 1'b1;
+        if (tgt_q[void_entry_q][t].kind == TgtAmo) amo_wake_o = 1'b1;
+      end
     end
   end
 
@@ -378,6 +415,8 @@ module gl_mshr_fill
       for (int unsigned f = 0; f < NumFb; f++) st_q[f] <= FbFree;
       failed_q       <= 1'b0;
       failed_entry_q <= '0;
+      void_q         <= 1'b0;
+      void_entry_q   <= '0;
       beat_q         <= '0;
       err_q          <= '0;
       txn_q          <= '0;
@@ -390,6 +429,8 @@ module gl_mshr_fill
       st_q           <= st_d;
       failed_q       <= line_failed_o;
       failed_entry_q <= beat_entry_i;
+      void_q         <= void_valid_i;
+      void_entry_q   <= alloc_entry_o;
       beat_q         <= beat_d;
       err_q          <= err_d;
       txn_q          <= txn_d;
@@ -408,6 +449,7 @@ module gl_mshr_fill
     data_q       <= data_d;
     grant_q      <= grant_d;
     inst_grant_q <= inst_grant_d;
+    grant_code_q <= grant_code_d;
     tgt_q        <= tgt_d;
     dead_q       <= dead_d;
     count_q      <= count_d;
@@ -436,6 +478,29 @@ module gl_mshr_fill
   assert property ($countones(ans_taken) == $countones(ans_taken_pipe));
   a_first_beat_free :
   assert property (beat_valid_i && beat_first_i |-> st_q[beat_entry_i] == FbFree);
+  a_void_free :
+  assert property (void_valid_i |-> st_q[alloc_entry_o] == FbFree);
+  a_void_alone :
+  assert property (void_valid_i |-> !(beat_valid_i && beat_first_i));
+  // a second beat leaves the state decided at the first
+  logic                   second_q;
+  logic      [FbIdxW-1:0] second_entry_q;
+  gl_moesi_e              second_grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q       <= 1'b0;
+      second_entry_q <= '0;
+      second_grant_q <= MoesiI;
+    end else begin
+      second_q       <= beat_valid_i && !beat_first_i;
+      second_entry_q <= beat_entry_i;
+      second_grant_q <= inst_grant_q[beat_entry_i];
+    end
+  end
+
+  a_grant_from_first :
+  assert property (second_q |-> inst_grant_q[second_entry_q] == second_grant_q);
   a_second_beat_open :
   assert property (beat_valid_i && !beat_first_i |-> st_q[beat_entry_i] == FbOpen);
   a_merge_open :
