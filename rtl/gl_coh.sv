@@ -859,8 +859,9 @@ module gl_coh
   assert property (disable iff (!rst_ni) pinned_to_i |-> pin_stale);
 
   // OWED DATA BOUND
-  // Counted per snoop id over runs in which DAT out accepts and the line port
-  // is never refused. The terms are those of the state pipe chapter.
+  // Counted per snoop id over the cycles since the line became owed, leaving
+  // out the stalls: a refused line port request, or a stopped beat on DAT
+  // out. The terms are those of the state pipe chapter.
   localparam int unsigned OwedOccupy = 2 * NumFb + NumVb + NumSdb + 13;
   localparam int unsigned OwedGap = 3 * NumLocks + 5;
   localparam int unsigned OwedBound = 5 * OwedOccupy + 4 * OwedGap;
@@ -869,11 +870,11 @@ module gl_coh
 
   logic [NumSnpIds-1:0]               owed_open_q;
   logic [NumSnpIds-1:0][OwedAgeW-1:0] owed_age_q;
-  logic                               owed_run;
+  logic                               owed_stall;
   logic                               owed_leaves;
   logic                               owed_late;
 
-  assign owed_run = !dat_stop_i && !(bank_req_o && !bank_gnt_i);
+  assign owed_stall  = dat_valid_o && dat_stop_i || bank_req_o && !bank_gnt_i;
   assign owed_leaves = dat_valid_o && !dat_stop_i && dat_o.op == DatSnpData && dat_o.beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -882,8 +883,7 @@ module gl_coh
       owed_age_q  <= '0;
     end else begin
       for (int unsigned i = 0; i < NumSnpIds; i++) begin
-        if (!owed_run) owed_age_q[i] <= '0;
-        else if (owed_open_q[i]) owed_age_q[i] <= owed_age_q[i] + 1'b1;
+        if (owed_open_q[i] && !owed_stall) owed_age_q[i] <= owed_age_q[i] + 1'b1;
       end
       if (owed_leaves) owed_open_q[dat_o.id] <= 1'b0;
       if (owed_set && owed_owe) begin
