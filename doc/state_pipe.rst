@@ -293,6 +293,26 @@ ports. In ``make test`` nearly every one of the 1,152 snoops of the first
 part left its data owed, and the longest wait was 38 cycles in both builds.
 Before these rules, the same test measured 244 cycles in the large build.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Second part (``coh_owed_bound``, ``coh_small_owed_bound``)
+     - Large build
+     - Small build
+   * - lines left owed
+     - 1,075
+     - 1,078
+   * - line port refusals, stopped DAT out beats
+     - 114, 937
+     - 125, 954
+   * - longest from the owing write to the last beat, cycles
+     - 42
+     - 42
+   * - the same without the stalls, cycles (bound 223 / 173)
+     - 31
+     - 30
+
 T1: compare and decide
 ----------------------
 

@@ -281,6 +281,7 @@ module gl_coh_tb;
   int unsigned bank_gnt_pct;
   bit          dat_hold;  // DAT out stopped by the test
   bit          bank_hold;  // bank grants withheld by the test
+  bit          bank_store;  // a store's bank access refuses the line port
 
   always @(posedge clk) cyc <= cyc + 1;
 
@@ -339,7 +340,7 @@ module gl_coh_tb;
   logic bank_dice;
 
   always @(negedge clk) bank_dice <= pct() < bank_gnt_pct;
-  assign bank_gnt = bank_req & !bank_hold & bank_dice;
+  assign bank_gnt = bank_req & !bank_hold & !bank_store & bank_dice;
 
   always @(posedge clk) begin
     if (bank_gnt) begin
@@ -1255,6 +1256,7 @@ module gl_coh_tb;
     bank_gnt_pct = 100;
     dat_hold = 0;
     bank_hold = 0;
+    bank_store = 0;
     inst_hold = 0;
     home_hold = 0;
     fb_valid = '0;

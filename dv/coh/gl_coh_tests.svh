@@ -404,6 +404,106 @@ task automatic test_owed_bound();
   if (owed_writes == 0) fail("the flood left no data owed");
   if (longest > bound) fail("owed snoop data waited past its bound");
   settle();
+  owed_bound_stalls(bound);
+endtask
+
+// The same flood while a partial-word store to a random bank takes the banks
+// every 20 cycles (its read, and its write three cycles later) and DAT out
+// stops at random. An owed line is measured from the state write that left it
+// owed to its last SnpData beat, and the stalls seen at the ports in between
+// are taken off: a refused line port request, or a stopped beat on DAT out.
+task automatic owed_bound_stalls(int unsigned bound);
+  localparam int unsigned NumLines = 48;
+  localparam int unsigned FloodCycles = 4000;
+  localparam int unsigned StoreGap = 20;
+  localparam int unsigned WriteDelay = 3;
+  int unsigned line_id[NumLines];
+  bit line_open[NumLines];
+  int unsigned owed_at[int unsigned];  // cycle of the owing write by snoop id
+  int unsigned owed_stalls[int unsigned];  // stalls since then
+  int unsigned bank_hits[8];
+  int unsigned next = 0;
+  int unsigned longest = 0;
+  int unsigned longest_raw = 0;
+  int unsigned owed_lines = 0;
+  int unsigned refusals = 0;
+  int unsigned stops = 0;
+  int unsigned store_at = 0;
+  int unsigned store_bank = 0;
+
+  dat_stop_pct = 30;
+  for (int c = 0; c < FloodCycles || snp_queue.size() != 0 || exp_snp_data.size() != 0; c++) begin
+    if (c > FloodCycles + 4000) begin
+      fail("owed snoop data did not drain under stalls");
+      break;
+    end
+
+    for (int k = 0; k < NumLines; k++) begin
+      if (line_open[k] && !exp_rsp.exists(line_id[k]) && !exp_snp_data.exists(line_id[k]))
+        line_open[k] = 0;
+    end
+    if (c < FloodCycles && snp_queue.size() < 2 && !exp_rsp.exists(next_snp_id)
+        && !exp_snp_data.exists(next_snp_id) && !owed_at.exists(next_snp_id)) begin
+      for (int n = 0; n < NumLines; n++) begin
+        int unsigned k = (next + n) % NumLines;
+        if (!line_open[k]) begin
+          line_id[k] = next_snp_id;
+          line_open[k] = 1;
+          snoop(make_line(k % 24, 2000 + k / 24), SnpShared);
+          next = k + 1;
+          break;
+        end
+      end
+    end
+
+    step();
+    // the store's read, then its write, refuse the line port
+    if (c < FloodCycles && c % StoreGap == 0) begin
+      store_at   = c;
+      store_bank = $urandom % 8;
+      bank_hits[store_bank]++;
+    end
+    bank_store = c < FloodCycles + StoreGap && (c == store_at || c == store_at + WriteDelay);
+    #1;
+    if (bank_req && !bank_gnt) refusals++;
+    if (dat_valid && dat_stop) stops++;
+    foreach (owed_at[id]) begin
+      if (bank_req && !bank_gnt || dat_valid && dat_stop) owed_stalls[id]++;
+    end
+    if (state_wr && state_wr_owing) begin
+      int unsigned tag = int'(tag_mem[state_wr_set][state_wr_way]);
+      int unsigned k = (tag - 2000) * 24 + int'(state_wr_set);
+      if (tag < 2000 || k >= NumLines || !line_open[k]) begin
+        fail($sformatf("owing write to set %0d way %0d, which no open snoop names",
+                       state_wr_set, state_wr_way));
+      end else begin
+        owed_at[line_id[k]] = cyc;
+        owed_stalls[line_id[k]] = 0;
+        owed_lines++;
+      end
+    end
+    if (dat_valid && !dat_stop && dat.op == DatSnpData && dat.beat && owed_at.exists(dat.id)) begin
+      int unsigned raw = cyc - owed_at[dat.id];
+      if (raw > longest_raw) longest_raw = raw;
+      if (raw - owed_stalls[dat.id] > longest) longest = raw - owed_stalls[dat.id];
+      owed_at.delete(dat.id);
+      owed_stalls.delete(dat.id);
+    end
+  end
+  bank_store = 0;
+  dat_stop_pct = 0;
+
+  $display(
+      "owed snoop data under stalls: %0d lines left owed, %0d line port refusals, %0d DAT out stops, stores per bank %0d %0d %0d %0d %0d %0d %0d %0d",
+      owed_lines, refusals, stops, bank_hits[0], bank_hits[1], bank_hits[2], bank_hits[3],
+      bank_hits[4], bank_hits[5], bank_hits[6], bank_hits[7]);
+  $display(
+      "longest from the owing write to its last beat %0d cycles, %0d without the stalls, bound %0d plus the stalls",
+      longest_raw, longest, bound);
+  if (owed_lines == 0 || refusals == 0 || stops == 0) fail("the stalled flood missed a case");
+  if (owed_at.size() != 0) fail("owed lines never left DAT out");
+  if (longest > bound) fail("owed snoop data waited past its bound and its stalls");
+  settle();
 endtask
 
 // More lines leave than the notice queue holds while notices are stopped.

@@ -266,6 +266,7 @@ module gl_mshr_tb;
     int txn;
     int due;
     bit bogus;
+    bit voids;  // sent to a read that waits for CompData
   } comp_t;
   comp_t comps[$];
 
@@ -336,6 +337,17 @@ module gl_mshr_tb;
   int n_grant_s_unique;
   int n_grant_s_convert;
   int n_grant_none;
+  int n_differs_shared;  // beats with different grants, by request
+  int n_differs_unique;
+  int n_void_shared;  // Comp taken as a grant error, by request
+  int n_void_unique;
+  int n_void_convert;
+  int n_void_late;  // CompData beats after such a Comp, dropped
+  int n_send_convert;  // upgrade converted before REQ and sent as ReadUnique
+
+  // an upgrade converted while it waits for REQ, driven this cycle
+  miss_c send_convert_miss;
+  bit send_convert_shown;
 
   // notice marks: a mark arriving while covered loads remain merges into their cover
   load_c mark_loads[$];  // covered, maybe answered since
@@ -562,7 +574,8 @@ module gl_mshr_tb;
         dat_busy = 1'b1;
         beats.delete(pick);
         // a bad beat must still name no waiting MSHR when it goes out
-        if (dat_cur.bogus && dat_cur.txn < NumMshr && by_txn[dat_cur.txn] != null)
+        if (dat_cur.bogus && dat_cur.txn < NumMshr && by_txn[dat_cur.txn] != null &&
+            !by_txn[dat_cur.txn].voided)
           dat_cur.txn = dat_cur.txn | 16;
       end
     end
@@ -574,6 +587,26 @@ module gl_mshr_tb;
       dat_flit.error = dat_cur.error;
       dat_flit.data = dat_cur.bogus ? {8{32'hdead_beef}} :
           home_beat(dat_cur.miss.line, dat_cur.miss.gen, dat_cur.beat);
+    end
+
+    // a Comp in place of the CompData of a read, never beside its first beat
+    if ((grant_mode || inject_mode) && !comp_valid && chance(3)) begin
+      int candidates[$];
+      for (int i = 0; i < NumMshr; i++) begin
+        if (comp_effect(by_txn[i]) == 2 && !(dat_busy && dat_cur.miss == by_txn[i]))
+          candidates.push_back(i);
+      end
+      if (candidates.size() != 0) begin
+        comp_t c;
+        c.txn   = candidates[urand(0, candidates.size()-1)];
+        c.due   = cyc;
+        c.bogus = 1'b0;
+        c.voids = 1'b1;
+        comps.push_back(c);
+        comp_valid    = 1'b1;
+        comp_flit.op  = RspComp;
+        comp_flit.txn = TxnW'(c.txn);
+      end
     end
 
     foreach (comps[k]) begin
@@ -591,6 +624,24 @@ module gl_mshr_tb;
           converts[k].miss.beats == 2'b00) begin
         upg_convert       = 1'b1;
         upg_convert_index = MshrW'(converts[k].index);
+      end
+    end
+
+    // an Upgrade converted while it waits for REQ, never in the cycle in which it leaves
+    send_convert_miss = null;
+    if (grant_mode && !upg_convert && chance(5)) begin
+      for (int i = 0; i < NumMshr; i++) begin
+        miss_c m;
+        bit    leaving;
+        m       = active.exists(mshr_line[i]) ? active[mshr_line[i]] : null;
+        leaving = req_valid && int'(req_flit.txn) == i && !req_stop;
+        if (!upg_convert && mshr_valid[i] && mshr_upgrade[i] && m != null && !m.requested &&
+            m.phase == PhMshr && !leaving) begin
+          upg_convert        = 1'b1;
+          upg_convert_index  = MshrW'(i);
+          send_convert_miss  = m;
+          send_convert_shown = req_valid && int'(req_flit.txn) == i;
+        end
       end
     end
 
@@ -614,9 +665,9 @@ module gl_mshr_tb;
       c.txn   = urand(0, NumMshr - 1);
       c.due   = cyc;
       c.bogus = 1'b1;
-      // a Comp is unexpected unless an unconverted upgrade waits on that txn
-      if (by_txn[c.txn] == null || by_txn[c.txn].op != ReqUpgrade || by_txn[c.txn].beats != 0 ||
-          !by_txn[c.txn].upgrade || by_txn[c.txn].granted) begin
+      c.voids = 1'b0;
+      // a Comp is unexpected unless an upgrade or a read waits on that txn
+      if (comp_effect(by_txn[c.txn]) == 0) begin
         comp_valid    = 1'b1;
         comp_flit.op  = RspComp;
         comp_flit.txn = TxnW'(c.txn);
@@ -711,7 +762,8 @@ module gl_mshr_tb;
         expect_res = MissRetry;
       end else if (active.exists(line)) begin
         m = active[line];
-        if (m.phase == PhFill || m.granted || (is_load && m.upgrade) || m.count >= NumTgt)
+        if (m.phase == PhFill || m.granted || m.voided || (is_load && m.upgrade) ||
+            m.count >= NumTgt)
           expect_res = MissRetry;
         else expect_res = MissMerge;
       end else if (is_load && held) begin
@@ -754,7 +806,11 @@ module gl_mshr_tb;
         m.full_cycle = -1;
         m.amo        = 1'b0;
         m.inst_sent  = 1'b0;
-        m.first_half = is_load ? miss_req[r].tgt.offset[OffW-1] : perm_req.tgt.offset[OffW-1];
+        // only a load target asks for a critical beat
+        m.first_half = is_load ? miss_req[r].tgt.offset[OffW-1] : 1'b0;
+        m.voided     = 1'b0;
+        m.void_cycle = -1;
+        m.first_code = '0;
         if (is_load) begin
           m.op      = ReqReadShared;
           m.upgrade = 1'b0;
@@ -947,6 +1003,8 @@ module gl_mshr_tb;
       // both beats fail, or only the second one
       b.error = err_kind < 6 || (err_kind < 9 && k == 1);
       b.grant = grant;
+      // the second beat's grant differs from the first
+      if (grant_mode && k == 1 && chance(15)) b.grant = gl_moesi_e'(3'(grant) ^ 3'(urand(1, 7)));
       beats.push_back(b);
     end
   endtask
@@ -991,7 +1049,10 @@ module gl_mshr_tb;
     line_gen[m.line]++;
     m.gen = line_gen[m.line];
 
-    if (m.op == ReqUpgrade) begin
+    if (m.op == ReqUpgrade && !m.upgrade) begin
+      // converted while it was shown on REQ, so the home answers with CompData
+      schedule_fill(m, 1'b1);
+    end else if (m.op == ReqUpgrade) begin
       int choice;
       n_upgrades++;
       choice = urand(0, 99);
@@ -1031,17 +1092,26 @@ module gl_mshr_tb;
     if (dat_cur.bogus) begin
       proto_expect = 1'b1;
       n_injected++;
+      if (dat_cur.miss != null) n_void_late++;
       return;
     end
     m = dat_cur.miss;
     b = dat_cur.beat;
     if (m.beats == 2'b00) half_lines++;
+    // the first beat's grant decides, and a grant error is flagged once, after the last beat
+    if (m.beats == 2'b00) begin
+      m.first_code = 3'(dat_cur.grant);
+      m.grant      = installed_state(dat_cur.unique_req, 3'(dat_cur.grant));
+    end
     m.beats[b] = 1'b1;
     m.error[b] = dat_cur.error;
-    m.grant    = installed_state(dat_cur.unique_req, 3'(dat_cur.grant));
-    if (!dat_cur.error && grant_is_error(dat_cur.unique_req, 3'(dat_cur.grant))) begin
-      proto_expect = 1'b1;
-      if (m.beats == 2'b11) begin
+    if (m.beats == 2'b11 && m.error == 2'b00) begin
+      bit differs;
+      differs = 3'(dat_cur.grant) != m.first_code;
+      if (grant_is_error(dat_cur.unique_req, m.first_code) || differs) proto_expect = 1'b1;
+      if (differs && dat_cur.unique_req) n_differs_unique++;
+      else if (differs) n_differs_shared++;
+      if (grant_is_error(dat_cur.unique_req, m.first_code)) begin
         if (m.grant == MoesiO) n_grant_m_shared++;
         else if (m.grant == MoesiS && m.op == ReqUpgrade) n_grant_s_convert++;
         else if (m.grant == MoesiS) n_grant_s_unique++;
@@ -1074,13 +1144,70 @@ module gl_mshr_tb;
     end
   endtask
 
+  // What a Comp does to the miss on its txn: 0 dropped, 1 grants an upgrade, 2 grant error.
+  function automatic int comp_effect(miss_c m);
+    if (m == null || !m.requested || m.voided || m.beats != 2'b00 || m.granted) return 0;
+    if (m.upgrade) return 1;
+    return 2;
+  endfunction
+
+  // The read frees once it has handed its list to a fill buffer line. Its beats are no
+  // longer sent, except as late flits in the error-injection run.
+  task automatic void_read(miss_c m);
+    beat_t kept[$];
+    m.voided     = 1'b1;
+    m.void_cycle = cyc;
+    if (m.op == ReqReadShared) n_void_shared++;
+    else if (m.op == ReqUpgrade) n_void_convert++;
+    else n_void_unique++;
+    foreach (beats[k]) begin
+      if (beats[k].miss != m) kept.push_back(beats[k]);
+      else if (inject_mode) begin
+        beats[k].bogus = 1'b1;
+        kept.push_back(beats[k]);
+      end
+    end
+    beats = kept;
+    if (dat_busy && dat_cur.miss == m) dat_cur.bogus = 1'b1;
+  endtask
+
+  // A voided read has handed its list over in the cycle before its MSHR view goes.
+  task automatic check_voids();
+    for (int i = 0; i < NumMshr; i++) begin
+      miss_c m;
+      m = by_txn[i];
+      if (m == null || !m.voided) continue;
+      if (mshr_valid[i] && mshr_line[i] == m.line) begin
+        if (cyc - m.void_cycle > 400) begin
+          fail($sformatf("read on txn %0d answered by Comp never took a fill buffer line", i));
+          m.void_cycle = cyc;
+        end
+        continue;
+      end
+      by_txn[i] = null;
+      mshr_used--;
+      fill_ack_owed[i]++;
+      m.beats      = 2'b11;
+      m.error      = 2'b11;
+      m.wake_cycle = cyc - 1;
+      m.phase      = PhDone;
+      active.delete(m.line);
+    end
+  endtask
+
   task automatic check_comp();
     miss_c m;
     int    index;
     if (!(comp_valid && !comp_stop)) return;
     foreach (comps[k]) begin
       if (comps[k].txn == int'(comp_flit.txn) && comps[k].due <= cyc) begin
-        if (comps[k].bogus) begin
+        if (comps[k].voids) begin
+          m = by_txn[comps[k].txn];
+          // a first beat taken in this cycle comes first and the Comp is dropped
+          proto_expect = 1'b1;
+          if (comp_effect(m) == 2) void_read(m);
+          else n_injected++;
+        end else if (comps[k].bogus) begin
           proto_expect = 1'b1;
           n_injected++;
         end else begin
@@ -1183,6 +1310,15 @@ module gl_mshr_tb;
     end
     converts = kept;
     if (!upg_convert) return;
+    if (send_convert_miss != null) begin
+      send_convert_miss.upgrade = 1'b0;
+      if (!send_convert_shown) begin
+        send_convert_miss.op = ReqReadUnique;
+        n_send_convert++;
+      end
+      send_convert_miss = null;
+      return;
+    end
     foreach (converts[k]) begin
       if (converts[k].index == int'(upg_convert_index) && converts[k].due <= cyc) begin
         if (by_txn[converts[k].index] != null) by_txn[converts[k].index].upgrade = 1'b0;
@@ -1202,7 +1338,7 @@ module gl_mshr_tb;
       bit failed;
       woke   = st_wake[s] || st_wake_err[s];
       open   = st_busy[s] != 0 && st_miss[s].wake_cycle >= 0 && cyc - st_miss[s].wake_cycle >= 1;
-      failed = open && st_miss[s].error != 2'b00;
+      failed = open && st_miss[s].error != 2'b00 && st_miss[s].void_cycle < 0;
       if (woke && !open) fail($sformatf("store entry %0d woken out of turn", s));
       if (woke && (st_wake[s] != !failed || st_wake_err[s] != failed))
         fail($sformatf("store entry %0d woken with the wrong status", s));
@@ -1220,7 +1356,7 @@ module gl_mshr_tb;
       bit failed;
       woke   = amo_wake || amo_wake_err;
       open   = amo_busy != 0 && amo_miss.wake_cycle >= 0 && cyc - amo_miss.wake_cycle >= 1;
-      failed = open && amo_miss.error != 2'b00;
+      failed = open && amo_miss.error != 2'b00 && amo_miss.void_cycle < 0;
       if (woke && !open) fail("atomic woken out of turn");
       if (woke && (amo_wake != !failed || amo_wake_err != failed))
         fail("atomic woken with the wrong status");
@@ -1235,11 +1371,12 @@ module gl_mshr_tb;
   endtask
 
   task automatic check_status();
+    // one pulse for each cycle with a bad flit or a grant error, and no other
     if (proto_expect) begin
-      if (!err_proto) fail("unexpected flit did not set the protocol error");
+      if (!err_proto_pulse) fail("unexpected flit or grant error did not pulse the protocol error");
       proto_expect = 1'b0;
-    end else if (err_proto && !err_clear) begin
-      fail("protocol error without a bad flit");
+    end else if (err_proto_pulse) begin
+      fail("protocol error pulse without a bad flit or grant error");
     end
     if (err_fill_seen && cyc > err_fill_cycle) begin
       if (!err_fill) fail("failed fill did not set the fill error");
@@ -1417,6 +1554,7 @@ module gl_mshr_tb;
     drive_home();
     drive_state_pipe();
     #1;
+    check_voids();
     free_start  = NumMshr - mshr_used;
     queue_start = pend_fifo.size();
     frees       = 0;
@@ -1637,9 +1775,20 @@ module gl_mshr_tb;
       $display(
           "bad grants taken: M to ReadShared %0d, S to ReadUnique %0d, S to a converted upgrade %0d, I, O or unused %0d",
           n_grant_m_shared, n_grant_s_unique, n_grant_s_convert, n_grant_none);
+      $display(
+          "beats with different grants: ReadShared %0d, ReadUnique or converted %0d; Comp for a read: ReadShared %0d, ReadUnique %0d, converted upgrade %0d; upgrades converted before REQ and sent as ReadUnique %0d",
+          n_differs_shared, n_differs_unique, n_void_shared, n_void_unique, n_void_convert,
+          n_send_convert);
       if (n_grant_m_shared == 0 || n_grant_s_unique == 0 || n_grant_s_convert == 0 ||
-          n_grant_none == 0)
+          n_grant_none == 0 || n_differs_shared == 0 || n_differs_unique == 0 ||
+          n_void_unique == 0 || n_void_convert == 0 || n_send_convert == 0)
         fail("grant run missed one of its cases");
+    end
+    if (inject_mode) begin
+      $display("Comp for a read %0d, late CompData beats after it %0d",
+               n_void_shared + n_void_unique + n_void_convert, n_void_late);
+      if (n_void_shared + n_void_unique + n_void_convert == 0 || n_void_late == 0)
+        fail("error-injection run missed one of its cases");
     end
     if (starve_mode) begin
       $display("longest wait of a refused store %0d cycles, bound %0d", longest_store_wait,

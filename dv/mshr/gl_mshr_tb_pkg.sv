@@ -49,10 +49,13 @@ package gl_mshr_tb_pkg;
     gl_moesi_e              grant;
     int                     wake_cycle;  // install done or failed fill, -1 before
     int                     full_cycle;  // last beat in, -1 before
-    load_c                  loads                                                 [$];
-    int                     stores                                                [$];
+    load_c                  loads                                                      [$];
+    int                     stores                                                     [$];
     logic                   amo;
     logic                   inst_sent;
+    logic       [      2:0] first_code;  // grant field of the first beat
+    logic                   voided;  // read answered by Comp, list not yet handed over
+    int                     void_cycle;
   endclass
 
   // home data of one fetch of a line
