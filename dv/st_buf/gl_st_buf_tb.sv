@@ -694,6 +694,7 @@ module gl_st_buf_tb;
         model.install_grant(n, item.entry, res.way);
         inst_grants++;
         grants++;
+        grant_cycles.push_back(n);
         inst_due = -1;
       end else if (inst_due < 0 && inst_list.size() != 0 && inst_list[0].due <= n && inst_room)
         inst_due = n + 2;
