@@ -42,6 +42,18 @@ def listed_tests(pattern):
     return names
 
 
+def known_unhit():
+    """Cover points listed as never hit, each with its reason, like the known failures."""
+    known = {}
+    listing = ROOT / "dv" / "cover" / "known_unhit.txt"
+    if listing.exists():
+        for text in listing.read_text().splitlines():
+            words = text.split(None, 1)
+            if words and not words[0].startswith("#"):
+                known[words[0]] = words[1] if len(words) > 1 else "no reason given"
+    return known
+
+
 # COUNTS
 def parse_key(key):
     fields = {}
@@ -237,10 +249,18 @@ def main():
     for label, count in sorted(cover_points.items()):
         print(f"{label:<64} {count:>10}")
     missed = [label for label, count in cover_points.items() if count == 0]
+    known = known_unhit()
     if not cover_points:
         problems.append("no cover point was counted")
     for label in sorted(missed):
-        problems.append(f"cover point {label} was never hit")
+        reason = next((why for name, why in known.items() if name in label), None)
+        if reason is None:
+            problems.append(f"cover point {label} was never hit")
+        else:
+            print(f"known unhit cover point {label}: {reason}")
+    for name in sorted(known):
+        if not any(name in label for label in missed):
+            print(f"known unhit cover point {name} was hit or is gone; take it off the list")
 
     print()
     print(f"tests merged: {len(names)}, count files: {len(files)}, uncovered list: {report}")
@@ -255,6 +275,7 @@ def main():
     print(f"coverage lines: {line_hit}/{line_total} {line_percent:.1f}%")
     print(f"coverage branches: {branch_hit}/{branch_total} {branch_percent:.1f}%")
     print(f"coverage points: {len(cover_points) - len(missed)}/{len(cover_points)} hit")
+    print(f"coverage points known unhit: {sum(1 for label in missed if any(n in label for n in known))}")
     failed = problems or line_percent < LINE_TARGET or branch_percent < BRANCH_TARGET
     print("coverage: failed" if failed else "coverage: passed")
     return 1 if failed else 0
