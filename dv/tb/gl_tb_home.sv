@@ -437,8 +437,8 @@ module gl_tb_home
           default:    recorded = MoesiI;
         endcase
         bad_grants_sent++;
-        tb_note(1, $sformatf("home: grant code %0d for line %h, error %0d", bad_grant_code,
-                             req.line, error));
+        tb_note(1, $sformatf(
+                "home: grant code %0d for line %h, error %0d", bad_grant_code, req.line, error));
       end
       if (req.kind == TlUpgrade && t.upgrade_holder) begin
         gl_rsp_in_flit_t flit;

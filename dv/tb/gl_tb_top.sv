@@ -220,13 +220,13 @@ module gl_tb_top
   end
 
   // REGISTER CHANNEL
-  logic        reg_valid_q = 1'b0;
+  logic reg_valid_q = 1'b0;
   gl_reg_req_t reg_req_q = '0;
-  logic        reg_rsp_stop_q = 1'b0;
+  logic reg_rsp_stop_q = 1'b0;
   int unsigned reg_stop_pct;
-  gl_reg_req_t reg_sent              [$];  // requests that transferred, waiting for responses
-  gl_reg_rsp_t reg_answers           [$];
-  logic        reg_rsp_held = 1'b0;
+  gl_reg_req_t reg_sent[$];  // requests that transferred, waiting for responses
+  gl_reg_rsp_t reg_answers[$];
+  logic reg_rsp_held = 1'b0;
   gl_reg_rsp_t reg_rsp_last;
   int unsigned reg_resets;  // cycles in reset seen by the register channel
 
@@ -239,7 +239,7 @@ module gl_tb_top
       reg_sent.delete();
       reg_answers.delete();
       reg_rsp_held <= 1'b0;
-      reg_valid_q <= 1'b0;
+      reg_valid_q  <= 1'b0;
       reg_resets++;
     end else begin
       if (reg_rsp_held && (!reg_rsp_valid || reg_rsp != reg_rsp_last))
@@ -286,7 +286,8 @@ module gl_tb_top
       end
     end
     rsp = reg_answers.pop_front();
-    if (write && addr == 8'h08 && !rsp.error) u_amo.lr_hold = (wdata[12:8] > LrHoldMax) ? LrHoldMax : wdata[12:8];
+    if (write && addr == 8'h08 && !rsp.error)
+      u_amo.lr_hold = (wdata[12:8] > LrHoldMax) ? LrHoldMax : wdata[12:8];
   endtask
 
   function automatic logic [RegW-1:0] reg_expect_id();
