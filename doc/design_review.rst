@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below comes with the case that fails,
 and the plan was changed to fix it. Findings R15 to R20 come from a second
-review of the plan, and R21 to R24 from the review of the install grant
-(chapter "State pipe", section "Install grant"). The last column names the test or model run that covers
+review of the plan, and R21 to R32 from the review of the install grant, the
+bounded line locks, the grant checks and the owed data bound (chapter "State
+pipe", sections "Install grant", "Line locks" and "Owed data", and chapter
+"Fabric protocol", section "Grant checks"). The last column names the test or model run that covers
 the case, and "not yet covered" means that none does yet. A model run covers a
 finding when the model checks its rule. Where a switch is named, the model
 with that rule switched off finds the failing case (see the chapters "Fabric
@@ -269,3 +271,76 @@ unit tests.
        same cycle, and the T0 guard covers the pass up to its T2.
      - Unit tests ``coh_install_room`` and ``st_buf_install_grant``, which
        compares ``inst_room_o`` with the model in every cycle.
+   * - R25
+     - A snoop waits on an LR hold window. An operation on the same set sends
+       the SC back from T1 in the window's last cycle, the replayed SC is
+       still granted, and the snoop then waits for its lock and a few T0
+       cycles. With ``LR_HOLD`` at 16 the answer takes 35 cycles.
+     - high
+     - ``LR_HOLD`` is limited to 12 cycles, its reset value, and the snoop
+       budget in "Line locks" counts the SC's return and the T0 cycles after
+       the wake (``LR_HOLD`` + 19 at most).
+     - ``top_*_lock_bank_saturation`` (snoops behind an LR window and SC with
+       the bank saturated, bound 25) and ``top_*_lr_chain_snoops``, both at
+       ``LR_HOLD`` 12.
+   * - R26
+     - Two partial-word stores granted back to back hold a bank for 4
+       cycles, so a load meeting them answers later than the interface
+       chapter said.
+     - low
+     - The interface chapter gives the worst load delay behind store and
+       atomic accesses.
+     - Unit test ``st_buf_busy_bank``, which checks the store port's longest
+       run.
+   * - R27
+     - With the locked accesses first, mispredict replays still outrank the
+       line port, and pipe 0's replay outranks pipe 1's, with no limit. A
+       stream of replays on one bank (every hit with ``CONTROL.WP_EN`` 0)
+       starves the line port, so fills, victim and owed reads never happen.
+     - high
+     - A replay, S1 read or line port request is raised above the unraised
+       requesters after 3 refusals in a row, and replays alternate between
+       the pipes. "Line locks" gives each requester's longest wait.
+     - Unit tests ``st_buf_replay_flood`` and ``st_buf_busy_bank`` with a
+       model of the ranks, and the assertions on each requester's wait.
+   * - R28
+     - The owed data bound held only over runs in which the line port was
+       never refused, so one store every 20 cycles restarted it, and its
+       assertion with it.
+     - medium
+     - The bound is ``OwedBound`` plus the refused line port requests and
+       stopped DAT out beats in the interval, and the assertion adds them.
+     - Unit tests ``coh_owed_bound`` and ``coh_small_owed_bound`` (a store
+       stream and DAT out stops), ``top_*_owed_data_bound``.
+   * - R29
+     - The two beats of a CompData carry different grants, and the text did
+       not say which one is installed or whether the second beat is taken.
+     - medium
+     - The first beat decides. A second beat with another grant is taken as
+       data and flagged as a protocol error.
+     - Unit tests ``mshr_grant_large`` and ``mshr_grant_small``.
+   * - R30
+     - A Comp that reaches an MSHR waiting for CompData is dropped, and the
+       MSHR and its targets wait for good.
+     - medium
+     - Such a Comp is taken as a grant error. CompAck is sent, nothing is
+       installed, loads get ERROR and stores and the atomic are woken.
+     - Unit tests ``mshr_grant_*`` and ``mshr_proto_large`` and ``mshr_proto_small`` (late CompData beats
+       after such a Comp are dropped).
+   * - R31
+     - A grant error is not a dropped flit, so nothing raised the protocol
+       error pulse that sets ``ERR_STATUS.PROTOCOL``.
+     - low
+     - The MSHRs pulse the protocol error once per CompData or Comp with a
+       grant error.
+     - Unit tests ``mshr_grant_*`` (the pulse checked in every cycle) and
+       ``top_*_grant_m_to_readshared``, ``top_*_grant_s_to_readunique`` and
+       ``top_*_grant_s_to_converted`` (the register read).
+   * - R32
+     - An Upgrade converted before it is sent goes out as a read with no rule
+       for its ``crit_beat``.
+     - low
+     - ``crit_beat`` is the first target's beat only when that target is a
+       load, and zero otherwise.
+     - Assertion ``a_crit_load_only`` in every test, unit tests
+       ``mshr_grant_*``.

@@ -989,9 +989,11 @@ Enum                Value Name
 Values not listed are never sent by the cache. An inbound flit with an
 unlisted value, or one that the current state does not expect, is dropped and
 sets ``PROTOCOL``. The ``grant`` of a CompData is the exception. A grant that
-does not fit the request, including an unlisted value, sets ``PROTOCOL`` but
-the CompData is taken, as the chapter "Fabric protocol", section "Grant
-checks", describes.
+does not fit the request, including an unlisted value or a second beat whose
+grant differs from the first, sets ``PROTOCOL`` but the CompData is taken. A
+Comp that meets a read before any of its beats has arrived is taken in the
+same way. The chapter "Fabric protocol", section "Grant checks", describes
+both.
 
 Link handshake
 ~~~~~~~~~~~~~~
