@@ -346,7 +346,9 @@ module gl_ld_pipe
   assign s2_replay = s2_try & ~s2_cancel & aligned & s2_tag_fresh_q & s2_room & hit & ~predicted;
   assign s2_fire = s2_try & (s2_cancel |
       (s2_room & (~aligned | (s2_tag_fresh_q & (~s2_replay | s2_gnt_i)))));
-  assign s2_miss = s2_fire & ~s2_cancel & aligned & ~hit;
+  // A miss never replays, so the replay grant is left out of the miss to keep
+  // the data array's arbiters off the path into the MSHRs.
+  assign s2_miss = s2_try & ~s2_cancel & aligned & s2_tag_fresh_q & s2_room & ~hit;
 
   assign s2_leave = s2_fire | zombie_take | zombie_park;
   assign pa_pop = s2_fire | zombie_take | absorb;
@@ -613,6 +615,9 @@ module gl_ld_pipe
 
   a_buf_packed :
   assert property (disable iff (!rst_ni) buf_valid_q[1] |-> buf_valid_q[0]);
+
+  a_miss_fires :
+  assert property (disable iff (!rst_ni) s2_miss |-> s2_fire);
 
   a_one_hit_way :
   assert property (disable iff (!rst_ni) s2_try && s2_tag_fresh_q |-> $onehot0(hit_ways));
