@@ -55,4 +55,6 @@ set_load 4 [all_outputs]
 # The reset is not timed because it has no buffer tree before placement, and
 # its single driver into every flop would hide the data paths. Its recovery
 # and removal checks have to be timed once the tree is built.
+set_input_delay -max $port_max_delay -clock clk $reset_port
+set_input_delay -min $input_min_delay -clock clk $reset_port
 set_false_path -from $reset_port

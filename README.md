@@ -94,8 +94,9 @@ unit and top-level test, `dv/run_tests.sh`, in parallel with one job per core),
 `elab` (Yosys with the slang frontend, failing on any latch, combinational
 loop, undriven or multiply driven net) and `mutants` (below). `.ci/run` checks
 the tools, installs what Debian provides, and calls it. Outside CI, `make
-model` runs the Murphi models with rumur, `make formal` the SymbiYosys proofs
-and `make synth` the synthesis.
+model` runs the Murphi models with rumur, `make formal` the SymbiYosys proofs,
+`make synth` and `make synth-units` the synthesis, and `make pnr` the
+layout of single units (below). These need `FLOW_HOME`.
 
 Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc, and
 rumur for `make model`.
@@ -130,19 +131,114 @@ first hit on a newly filled line is predicted, because the install writes the
 micro-tag of the load that missed (`top_*_first_hit_predicted` uses a TLB whose
 virtual page bits differ from the physical ones).
 
-Synthesis and timing after synthesis, from `make synth` (Yosys with the slang
-frontend and the OpenROAD flow's synthesis for ASAP7, fakeram macros for the
-data banks and tag rows, OpenSTA at the slow corner WC with a 2.604 ns clock
-and no wire load). The figures below were taken on an earlier revision of this
-release, before the store buffer and the atomic unit were added. A run on the
-complete RTL was started but its technology mapping of the large build had
-not finished after more than two hours on a shared machine, so the complete
-design has no synthesis figures yet (see the known issues).
+## Synthesis and layout
 
-| build | cells | macros | area (um2) | worst setup slack (ps) |
+`make synth` takes each build through the OpenROAD flow's synthesis for ASAP7
+(Yosys with the slang frontend, ABC with the flow's speed script) and times
+the netlist with OpenSTA at the slow corner WC, with a 2.604 ns clock and no
+wire load (`syn/report.tcl`). The data banks and the tag copies are fakeram
+macros. The build tops are synthesized with their module hierarchy kept
+(`SYNTH_HIERARCHICAL` in `syn/config.mk`), so ABC maps each module on its
+own. Flat, the large build reached ABC as one netlist of 327,809 gates, and we
+stopped that mapping after five minutes to run the hierarchical one.
+
+`make synth-units` synthesizes every unit alone in both builds'
+configurations, with the same config.mk and SDC. The SDC gives every port a
+maximum and a minimum delay:
+
+| ports | input max | input min | output max | output min |
 |---|---|---|---|---|
-| `gl_l1d_large` | 313,915 | 41 | 74,812 | +456 |
-| `gl_l1d_small` | 133,244 | 20 | 34,769 | +639 |
+| core and fabric ports | 30% of the cycle (781 ps) | 30 ps | 30% of the cycle | -10 ps |
+| `ld_kill_valid_i`, `ld_kill_i` and `ld_rsp_valid_o` | a third of the cycle (868 ps) | 30 ps | a third of the cycle | -10 ps |
+
+The kill lowers `ld_rsp_valid_o` in its own cycle, so that path crosses the
+core, the cache and the core again, and each gets a third of the cycle. The
+only exception is a false path from `rst_ni`, which has no buffer tree before
+placement. A unit's ports get the same budgets as the block's, so a path that
+enters and leaves a unit through logic is held to 40% of the cycle there.
+
+The unit figures were taken on revision 20f56fb and the block figures on
+a909d21, both with the speed script of the flow in `$FLOW_HOME`. Times are
+wall clock on the shared 8-core machine, whose load average stayed near 25
+during the runs, so a flow got 15 to 25% of a core. CPU time is given beside
+it.
+
+| build | cells | flops | macros | area (um2) | of which macros | worst setup slack WC (ps) | kill to `ld_rsp_valid_o` slack (ps) | time, wall / CPU |
+|---|---|---|---|---|---|---|---|---|
+| `gl_l1d_large` | not finished | | | | | | | |
+| `gl_l1d_small` | 204,407 | 27,207 | 20 | 43,857 | 17,077 | +196.9 | +507.7 | 38 min / 8 min |
+
+- The worst path of the small build starts at `ld_kill_i` and ends at the
+  fill buffer's cover register, through the kill compare of the fill buffer
+  targets. The worst path between registers has +522.1 ps and runs from the
+  load pipe's S2 request register through the tag array's state read, the
+  hit compare, the miss hand-off, the MSHR allocation and entry merge to the
+  same cover register (1,937 ps, 46 levels).
+- On 20f56fb that register path was 2,377 ps deep and left +82.5 ps, because
+  the miss hand-off waited for the data array's replay grant. A miss never
+  replays, so a909d21 takes the grant out of it.
+- The large build's run on 20f56fb had mapped every unit but the tag array
+  when these notes were written (see the known issues).
+
+Each unit alone, from `make synth-units`, beside the state it must hold:
+
+| unit | build | cells | flops | state it must hold (bits) | macros | area (um2) | worst setup slack WC (ps) | time, wall / CPU (s) |
+|---|---|---|---|---|---|---|---|---|
+| `gl_ld_pipe` | large | 7,813 | 632 | 581 | 0 | 974 | +293.4 | 76 / 40 |
+| `gl_ld_pipe` | small | 6,631 | 631 | 581 | 0 | 835 | +491.1 | 214 / 35 |
+| `gl_st_buf` | large | 105,948 | 11,422 | 10,528 | 0 | 12,935 | +255.6 | 1,618 / 394 |
+| `gl_st_buf` | small | 44,411 | 5,997 | 5,136 | 0 | 5,660 | +439.6 | 625 / 121 |
+| `gl_tag_arr` | large | 146,557 | 15,363 | 13,248 + 2,112 | 9 | 31,375 | +556.6 | 2,100 / 424 |
+| `gl_tag_arr` | small | 53,038 | 7,298 | 6,592 + 704 | 4 | 12,901 | +605.2 | 1,432 / 325 |
+| `gl_data_arr` | large | 12,072 | 567 | 0 + 512 | 32 | 23,279 | +436.7 | 219 / 26 |
+| `gl_data_arr` | small | 7,998 | 537 | 0 + 512 | 16 | 11,885 | +481.7 | 160 / 18 |
+| `gl_mshr` | large | not finished | | 8,924 | | | | more than 3,600 |
+| `gl_mshr` | small | 39,345 | 4,069 | 3,728 | 0 | 4,968 | +261.3 | 961 / 235 |
+| `gl_coh` | large | 52,924 | 6,295 | 4,920 | 0 | 6,642 | -4.2 | 678 / 121 |
+| `gl_coh` | small | 31,285 | 4,599 | 3,444 | 0 | 4,218 | +262.6 | 344 / 75 |
+| `gl_fab` | large | 16,502 | 3,253 | 2,760 | 0 | 2,364 | +1165.9 | 217 / 22 |
+| `gl_fab` | small | 16,502 | 3,253 | 2,760 | 0 | 2,364 | +1165.9 | 150 / 27 |
+| `gl_amo` | large | 4,396 | 622 | 547 | 0 | 598 | +1127.5 | 214 / 21 |
+| `gl_amo` | small | 4,381 | 620 | 547 | 0 | 594 | +1152.4 | 77 / 17 |
+
+- The state is the payload the specification gives each unit: store buffer
+  entries of 512 data, 64 mask and 50 line bits with their order matrices,
+  line state, owing bit, micro-tag and PLRU of every set and way, MSHR and
+  queue entries of 226 bits with fill buffer lines of 734, victim and snoop
+  data lines, and the fabric's receive buffers. The tag array also holds the
+  last row read from each tag copy (704 bits large, 352 small), because the
+  RAM wrapper keeps its output after a write or an idle cycle.
+- Every unit's flops are within 35% of that state. The rest are control,
+  the state pipe's admission slots and bank queue, and the fabric's transmit
+  registers. `gl_fab` and `gl_amo` are configured alike in both builds.
+- The tag array was the outlier in logic. Its state, owing and micro-tag
+  writes indexed the whole array with a variable set and way, which Yosys
+  built as a mux of the whole array per writer and way: 18 muxes of 8,192
+  bits and 31 each of 3,072 and 1,024 bits, about 274,000 mux bits in the
+  coarse netlist. The writes are now decoded to one enable per set and way,
+  and no mux of the whole array is left.
+- `gl_mshr` alone did not finish within the unit time-out of an hour. Flat,
+  ABC got 106,696 gates, and under this load it did not map them in time.
+  In the hierarchical small build its five modules are 38,277 cells.
+- The load pipe's tag compare, forwarding merge and response buffer are
+  about 7,000 cells per pipe. The store buffer's forwarding reads a 64-bit
+  word of every entry for each pipe, and most of the tag array's logic is the
+  read ports of its flop arrays (two micro-tag rows, five state rows) and the
+  enable of every flop, because ASAP7 has no flop with an enable.
+- `gl_coh` alone fails by 4.2 ps on a path from `lock_line_i` to `sh_rd_o`,
+  which is 1,046 ps of logic between two unit ports. In the block, that path
+  starts at the store buffer's lock registers and ends at the shadow tag
+  macro's address, and it does not appear among the block's worst paths.
+
+`make pnr` lays out units one at a time with the stock flow, each with its own
+macros, from the same config.mk and SDC, because both builds are past 40,000
+cells. `scripts/pnr_check.py` reads each unit's report (`syn/pnr_report.tcl`)
+and fails when a figure is missing, a line is not understood, a net is
+unrouted, the router left a DRC violation, or setup or hold slack is negative
+at WC or BC. The first unit, `gl_ld_pipe` in the small configuration, was in
+the second iteration of detailed routing when these notes were written. The
+first iteration left 1,911 violations. After global routing its worst setup
+slack at WC was +336 ps. No unit has passed `make pnr` yet.
 
 ## Verification
 
@@ -238,12 +334,14 @@ here.
 | Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. Run by hand, the safety search at three caches and two lines finishes with no error at about 19.9 million states in 1,320 s, but its liveness pass does not finish. |
 | A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
-| Synthesis figures are from an earlier revision | The figures in the results predate the store buffer and the atomic unit. `make synth` on the complete RTL did not finish its technology mapping of the large build within the time available, so the timing of the store and atomic paths after synthesis is not known. The AMO's 64-bit add and compare have a stage of their own. |
-| No layout (`make pnr`) | The large build has over 300,000 cells after synthesis. A whole-block layout does not fit the flow's time, and the reduced-size or unit-by-unit layout and the netlist simulation from X are not built. |
+| The large build has no synthesis figures | `make synth-gl_l1d_large` on revision 20f56fb had mapped every unit but the tag array after 1 hour 45 minutes, when these notes were written. The shared machine gave the run about a sixth of a core. The small build took 38 minutes. |
+| `gl_mshr` alone has no synthesis figures | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
+| The small build's worst paths end at the fill buffer's cover register | The cover is computed from the fill buffer's next state, so a kill (+196.9 ps) and a load miss merging into an open line (+522.1 ps) both reach it in the same cycle. A merge only goes into an open line, which a mark never covers, so the registered targets would do. |
+| Layout covers no unit yet | `make pnr` lays out one unit at a time. Its first unit, `gl_ld_pipe` in the small configuration, had not finished detailed routing when these notes were written. The other units and the netlist simulation from X have not been run. |
 | Coverage is not measured | The requirements ask for 90% of lines and branches once every unit runs at the top level. No coverage target exists yet. |
 | `gl_coh.sv`, `gl_mshr.sv` and `gl_l1d.sv` are past about 600 lines | Most of their length is ports and wiring between the stage and buffer modules; the decision logic is in the submodules. |
 | Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
-| A kill reaches `ld_rsp_valid_o` through logic | The specification lets a kill remove a response in its own cycle, so this output is not purely registered. The load request stop is the OR of the input buffer's stop register and the flush hold register. |
+| A kill reaches `ld_rsp_valid_o` through logic | The specification lets a kill remove a response in its own cycle, so this output is not purely registered. The load request stop is the OR of the input buffer's stop register and the flush hold register. The SDC gives the path from the kill inputs to this output a third of the cycle. |
 | MSHR formal proof is bounded at 7 cycles | Induction does not close, and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The home model's final sweep handles at most 64 lines held by the cache | It snoops every held line at once and runs out of snoop ids above that, so random tests keep their line pools small. |
 | No test checks the snoop bound with chained LR windows (design review R8) | The random atomic tests run LRs among snoops, but only the snoop-bound tests check the 32-cycle figure, and they issue no LRs. |
