@@ -21,9 +21,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 
 # The build tops are synthesized with their hierarchy kept, so that ABC maps
-# each module on its own. Flat, the large build gives ABC over 300,000 gates
-# in one netlist, which it had not mapped after hours. Modules under the
-# platform's SYNTH_MINIMUM_KEEP_SIZE are still flattened into their parents.
+# each module on its own. Flat, the large build reaches ABC as one netlist of
+# about 330,000 gates, and a unit alone of 107,000 (gl_mshr) did not map in an
+# hour. Modules under the platform's SYNTH_MINIMUM_KEEP_SIZE are still
+# flattened into their parents.
 ifneq ($(filter gl_l1d_large gl_l1d_small,$(DESIGN_NAME)),)
 export SYNTH_HIERARCHICAL = 1
 endif
