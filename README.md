@@ -165,7 +165,7 @@ it.
 
 | build | cells | flops | macros | area (um2) | of which macros | worst setup slack WC (ps) | kill to `ld_rsp_valid_o` slack (ps) | time, wall / CPU |
 |---|---|---|---|---|---|---|---|---|
-| `gl_l1d_large` | not finished | | | | | | | |
+| `gl_l1d_large` | 466,759 | 48,706 | 41 | 93,009 | 35,672 | -292.2 (13,670 endpoints) | +465.6 | 1 h 48 min / 24 min |
 | `gl_l1d_small` | 204,407 | 27,207 | 20 | 43,857 | 17,077 | +196.9 | +507.7 | 38 min / 8 min |
 
 - The worst path of the small build starts at `ld_kill_i` and ends at the
@@ -177,8 +177,18 @@ it.
 - On 20f56fb that register path was 2,377 ps deep and left +82.5 ps, because
   the miss hand-off waited for the data array's replay grant. A miss never
   replays, so a909d21 takes the grant out of it.
-- The large build's run on 20f56fb had mapped every unit but the tag array
-  when these notes were written (see the known issues).
+- The large build was synthesized on 20f56fb, before the miss hand-off
+  change, and fails by 292.2 ps at 13,670 endpoints. Its worst path (2,755 ps,
+  68 levels) starts at the second load pipe's S2 request register and runs
+  through the tag array's state read, the hit compare, the data array's
+  replay grant, the miss hand-off, the MSHR allocation, where the store
+  buffer's permission miss is decided after the loads of the same cycle, and
+  the state pipe's result to the store buffer, into its entry masks. It has
+  not been synthesized again on a909d21.
+- By unit the large build is 146,174 cells of tag array, 114,682 of store
+  buffer, 101,408 of MSHRs, 53,896 of state pipe, 16,988 for both load pipes,
+  16,023 of fabric port, 11,904 of data array and 4,567 of atomic unit. The
+  flop arrays of the first three hold most of it.
 
 Each unit alone, from `make synth-units`, beside the state it must hold:
 
@@ -334,7 +344,7 @@ here.
 | Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. Run by hand, the safety search at three caches and two lines finishes with no error at about 19.9 million states in 1,320 s, but its liveness pass does not finish. |
 | A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
-| The large build has no synthesis figures | `make synth-gl_l1d_large` on revision 20f56fb had mapped every unit but the tag array after 1 hour 45 minutes, when these notes were written. The shared machine gave the run about a sixth of a core. The small build took 38 minutes. |
+| The large build fails setup by 292.2 ps after synthesis | On revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's miss through the MSHR allocation, where the store buffer's permission miss waits for the loads of the same cycle, and the state pipe's result into the store buffer's entries. The miss hand-off change of a909d21 shortened the matching path of the small build by 440 ps, but the large build has not been synthesized again. `make synth-gl_l1d_large` took 1 hour 48 minutes (24 minutes of CPU) on the shared machine. |
 | `gl_mshr` alone has no synthesis figures | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
 | The small build's worst paths end at the fill buffer's cover register | The cover is computed from the fill buffer's next state, so a kill (+196.9 ps) and a load miss merging into an open line (+522.1 ps) both reach it in the same cycle. A merge only goes into an open line, which a mark never covers, so the registered targets would do. |
 | Layout covers no unit yet | `make pnr` lays out one unit at a time. Its first unit, `gl_ld_pipe` in the small configuration, had not finished detailed routing when these notes were written. The other units and the netlist simulation from X have not been run. |
