@@ -157,8 +157,9 @@ only exception is a false path from `rst_ni`, which has no buffer tree before
 placement. A unit's ports get the same budgets as the block's, so a path that
 enters and leaves a unit through logic is held to 40% of the cycle there.
 
-The unit figures were taken on revision 20f56fb and the block figures on
-a909d21, both with the speed script of the flow in `$FLOW_HOME`. Times are
+The unit and large build figures were taken on revision 20f56fb and the
+small build figures on a909d21, all with the speed script of the flow in
+`$FLOW_HOME`. Times are
 wall clock on the shared 8-core machine, whose load average stayed near 25
 during the runs, so a flow got 15 to 25% of a core. CPU time is given beside
 it.
