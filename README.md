@@ -246,10 +246,13 @@ macros, from the same config.mk and SDC, because both builds are past 40,000
 cells. `scripts/pnr_check.py` reads each unit's report (`syn/pnr_report.tcl`)
 and fails when a figure is missing, a line is not understood, a net is
 unrouted, the router left a DRC violation, or setup or hold slack is negative
-at WC or BC. The first unit, `gl_ld_pipe` in the small configuration, was in
-the second iteration of detailed routing when these notes were written. The
-first iteration left 1,911 violations. After global routing its worst setup
-slack at WC was +336 ps. No unit has passed `make pnr` yet.
+at WC or BC. Only the first unit has been laid out, on revision 20f56fb:
+
+| unit | build | cells | die (um) | unrouted nets | router DRC violations | setup WC / BC (ps) | hold WC / BC (ps) | time, wall |
+|---|---|---|---|---|---|---|---|---|
+| `gl_ld_pipe` | small | 7,653 | 47.7 x 47.7 | 0 | 0 | +353.6 / +654.2 | +26.3 / +18.1 | 1 h 34 min |
+
+It passes the check. The other units have not been laid out.
 
 ## Verification
 
@@ -348,7 +351,7 @@ here.
 | The large build fails setup by 292.2 ps after synthesis | On revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's miss through the MSHR allocation, where the store buffer's permission miss waits for the loads of the same cycle, and the state pipe's result into the store buffer's entries. The miss hand-off change of a909d21 shortened the matching path of the small build by 440 ps, but the large build has not been synthesized again. `make synth-gl_l1d_large` took 1 hour 48 minutes (24 minutes of CPU) on the shared machine. |
 | `gl_mshr` alone has no synthesis figures | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
 | The small build's worst paths end at the fill buffer's cover register | The cover is computed from the fill buffer's next state, so a kill (+196.9 ps) and a load miss merging into an open line (+522.1 ps) both reach it in the same cycle. A merge only goes into an open line, which a mark never covers, so the registered targets would do. |
-| Layout covers no unit yet | `make pnr` lays out one unit at a time. Its first unit, `gl_ld_pipe` in the small configuration, had not finished detailed routing when these notes were written. The other units and the netlist simulation from X have not been run. |
+| Layout covers one unit | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small configuration has been run (it passes). The other units, with their macros, and the netlist simulation from X have not been run. The reset stays a false path in the layout too, so its recovery and removal are not timed. |
 | Coverage is not measured | The requirements ask for 90% of lines and branches once every unit runs at the top level. No coverage target exists yet. |
 | `gl_coh.sv`, `gl_mshr.sv` and `gl_l1d.sv` are past about 600 lines | Most of their length is ports and wiring between the stage and buffer modules; the decision logic is in the submodules. |
 | Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
