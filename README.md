@@ -61,6 +61,11 @@ physical address and one clock and reset. The configuration is the struct
   entry in the same state pipe pass, so a snoop cannot take the line between
   the install and the write. The granted entry is merged into the line
   by a read-modify-write through a line-wide store port of the data banks.
+- A granted store or atomic locks its line until its bank write has landed.
+  The locked accesses rank first at every data bank, so a lock lasts at most
+  5 cycles for a store and 6 for an atomic from its grant. Every other
+  requester at a bank is raised after three refusals in a row, so none of
+  them waits without bound (chapter "State pipe", section "Line locks").
 - The state pipe in `gl_coh` is the only writer of tags and line state. It
   takes snoops, installs, upgrades, store permission and the atomic unit's
   grants, CBOs and flush steps, keeps victim and snoop
@@ -75,6 +80,14 @@ physical address and one clock and reset. The configuration is the struct
   and walks every way through the state pipe.
 - The register file (`gl_amo_regs`) holds the ID, control, flush, status and
   sticky error registers of the interface chapter.
+- The MSHRs check the state that every CompData grants. A grant that does
+  not fit its read is taken, flagged in `ERR_STATUS.PROTOCOL`, and installed
+  as a state the home can hold for this cache (chapter "Fabric protocol",
+  section "Grant checks").
+- A snoop that owes data and finds no free snoop data buffer line is answered
+  at once. Owed lines are read out oldest first, ahead of new snoops, within
+  a stated bound once DAT out accepts (chapter "State pipe", section "Owed
+  data").
 - `gl_fab` holds the six links (REQ, SNP, RSP in and out, DAT in and out) with
   credit counters and the link handshake that brackets a reset of the cache.
 
