@@ -51,6 +51,7 @@ module gl_formal_st_buf
   logic       hold;
   logic       op_stop;
   logic       bank_gnt;
+  logic       bank_req;
 
   always_comb begin
     free_store = '0;
@@ -60,7 +61,8 @@ module gl_formal_st_buf
     else free_store.wpa[PaW-1:OffW] = stim_i[AtStore+12+:LineW];
     hold     = stim_i[AtMisc];
     op_stop  = stim_i[AtMisc+1];
-    bank_gnt = stim_i[AtMisc+2];
+    // The store port ranks first at the banks, so it is granted whenever it asks.
+    bank_gnt = bank_req;
   end
 
   gl_formal_source #(
@@ -130,12 +132,11 @@ module gl_formal_st_buf
   logic [NumStLocks-1:0]            lock_valid;
   logic [NumStLocks-1:0][LineW-1:0] lock_line;
   logic [NumStLocks-1:0][ WayW-1:0] lock_way;
-  logic                             bank_req;
   logic                             bank_write;
   logic [      RowW-1:0]            bank_row;
   logic [  NumBanks-1:0]            bank_sel;
   logic [  NumBanks-1:0][WordW-1:0] bank_wdata;
-  logic                             bank_urgent;
+  logic                             inst_room;
   logic                             empty;
   logic                             err_lost;
   logic [     LineW-1:0]            err_lost_line;
@@ -161,6 +162,7 @@ module gl_formal_st_buf
     .res_i               (res),
     .wake_i              (wake),
     .wake_err_i          (wake_err),
+    .inst_room_o         (inst_room),
     .lock_valid_o        (lock_valid),
     .lock_line_o         (lock_line),
     .lock_way_o          (lock_way),
@@ -169,7 +171,6 @@ module gl_formal_st_buf
     .bank_row_o          (bank_row),
     .bank_sel_o          (bank_sel),
     .bank_wdata_o        (bank_wdata),
-    .bank_urgent_o       (bank_urgent),
     .bank_gnt_i          (bank_gnt),
     .bank_rdata_i        ('0),
     .empty_o             (empty),
