@@ -77,9 +77,35 @@ $(BUILDS:%=elab-%): elab-%:
 
 # PROTOCOL MODELS
 # A model that runs past MODEL_TIMEOUT seconds fails, because it has to be cut down.
-model: $(MODELS:model/%.m=$(OUT)/model/%.pass)
+# The state pipe model as a whole runs past it, so make model checks two copies,
+# one with the store buffer only and one with the atomic source only. The store
+# copy drops the three cover points that only LR and SC reach.
+PIPE_COPIES := gl_state_pipe_stores gl_state_pipe_atomics
+
+model: $(filter-out $(OUT)/model/gl_state_pipe.pass,$(MODELS:model/%.m=$(OUT)/model/%.pass)) \
+       $(PIPE_COPIES:%=$(OUT)/model/%.pass)
+
+$(OUT)/model/gl_state_pipe_stores.m: model/gl_state_pipe.m
+	mkdir -p $(OUT)/model
+	sed -e 's/^  Atomics    : true; /  Atomics    : false;/' \
+	  -e '/^cover "an SC holds its lock"/,+1d' \
+	  -e '/^cover "an LR window is open"/,+1d' \
+	  -e '/^cover "an SC is admitted inside its window"/,+1d' $< > $@
+	grep -q '^  Atomics    : false;' $@
+	test $$(grep -c '^cover' $@) -eq $$(( $$(grep -c '^cover' $<) - 3 ))
+
+$(OUT)/model/gl_state_pipe_atomics.m: model/gl_state_pipe.m
+	mkdir -p $(OUT)/model
+	sed -e 's/^  Stores     : true; /  Stores     : false;/' $< > $@
+	grep -q '^  Stores     : false;' $@
+
+$(PIPE_COPIES:%=$(OUT)/model/%.pass): $(OUT)/model/%.pass: $(OUT)/model/%.m
+	$(MODEL_RUN)
 
 $(OUT)/model/%.pass: model/%.m
+	$(MODEL_RUN)
+
+define MODEL_RUN
 	mkdir -p $(OUT)/model
 	$(RUMUR) --threads $(MODEL_THREADS) --output $(OUT)/model/$*.c $<
 	$(CC) -O2 -mcx16 -o $(OUT)/model/$* $(OUT)/model/$*.c -lpthread
@@ -91,6 +117,21 @@ $(OUT)/model/%.pass: model/%.m
 	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(OUT)/model/$*.log; then \
 	  echo "model $*: failed, exit status $$status"; exit 1; fi
 	@touch $@
+endef
+
+# The whole state pipe model, stores and atomics together, outside make model
+.PHONY: model-state-pipe-full
+model-state-pipe-full:
+	mkdir -p $(OUT)/model-full
+	$(RUMUR) --threads $(MODEL_THREADS) --output $(OUT)/model-full/gl_state_pipe.c \
+	  model/gl_state_pipe.m
+	$(CC) -O2 -mcx16 -o $(OUT)/model-full/gl_state_pipe $(OUT)/model-full/gl_state_pipe.c -lpthread
+	@start=$$(date +%s); \
+	timeout $(MODEL3_TIMEOUT) $(OUT)/model-full/gl_state_pipe > $(OUT)/model-full/gl_state_pipe.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); tail -n 15 $(OUT)/model-full/gl_state_pipe.log; \
+	echo "model gl_state_pipe: exit status $$status, $$seconds s"; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(OUT)/model-full/gl_state_pipe.log; then \
+	  echo "model gl_state_pipe: failed"; exit 1; fi
 
 # PROTOCOL MODEL AT THREE CACHES
 # The protocol model at three caches and two lines, outside make model

@@ -926,6 +926,9 @@ it is sent.
 
 T0 follows the RTL in these details.
 
+* The owed read-out ranks right below the woken snoops and takes the oldest
+  owed line first. A first pass that went back to waiting while its line
+  owes data is not offered again until the read-out.
 * A second pass may go in a cycle in which T2 writes a row.
 * A second pass that was refused goes ahead of the install channel in the
   next cycle.
@@ -948,6 +951,14 @@ T1 decides a store request in this order.
 #. A missing line goes to the MSHRs, which take the store as a target, refuse
    it while its line is in a buffer, or open a ReadUnique.
 
+An LR that misses, or finds its line in S or O, asks in the same way, and one
+whose line is in a buffer or owes data is retried. A store or LR that became
+a target waits until the install of its miss grants it (section Install
+grant). A second pass in E or M and an upgrade grant and lock the line in
+T2, a second pass in S or O sends the target's Upgrade in the same T2, and
+the home sends no snoop on a fill buffer line with a target, because its
+CompAck waits for the install.
+
 It checks the following.
 
 * No row is written from a stale read (asserted at every row write).
@@ -964,11 +975,37 @@ It checks the following.
   still in the pipe.
 * An SC admitted while its window is open succeeds.
 * A snoop waits in a slot for at most the hold window and one lock.
+* Between the arrival of a store or LR and its grant, at most one ReadUnique
+  or Upgrade is sent for it. This is the progress form of the section
+  Install grant, without its error cases, which the model does not have.
+* A store or LR is never woken by the install of its miss, since the model
+  has no MissRetry and no error CompData.
+* No fill buffer line owes snoop data. Only a fill granted M can owe data in
+  the model, and every such fill is a ReadUnique with its store or LR
+  target, whose CompAck waits for the install.
 * Every case below is reached (``cover``): a snoop waits, an operation goes
-  back to T0, a way and a fill buffer line owe data, a snoop finds the victim
+  back to T0, a way owes data, an owed read-out is in T1 while an install
+  waits, a snoop finds the victim
   buffer, a dirty victim waits for WbGo, an SC holds its lock, an LR window
-  is open, an SC is admitted inside its window, a Comp is installed, and two
-  installs are between their passes.
+  is open, an SC is admitted inside its window, a Comp is installed, two
+  installs are between their passes, a CompAck waits for the install, an
+  install or an upgrade grants its store or LR, and a second pass hands its
+  target to an Upgrade.
+
+The invariant on fill buffer lines replaced the cover point for a fill buffer
+line that owes data, which is no longer reached. The owed fill buffer path,
+the second pass check for owed data and the hold of a retried first pass are
+therefore reached only when ``AckAtInstall`` is off. In the RTL they remain
+for the fills that the model leaves out (a grant that fails the grant check).
+
+``make model`` runs the model as two copies, because the whole model runs
+past five minutes on the shared machine. One copy has the store buffer only
+(``Atomics`` false, and the three cover points of LR and SC removed), the
+other has the atomic source only (``Stores`` false). The two sources never
+have a request open at once in the model anyway, so the split loses only the
+sequences in which a store follows an LR and SC, or the other way round, on
+state that the other source left. ``make model-state-pipe-full`` runs the
+whole model outside ``make model``.
 
 CBOs, WriteClean and the flush walker are not in the model. Their rules are
 covered by the unit tests ``coh_amo_*``, including the random tests with
@@ -989,14 +1026,18 @@ It leaves out the following, to stay near five minutes.
   an owed read-out never waits behind more than one snoop, so the model has
   no ``LowPassLimit`` counter. The ``stores_snoop_flood`` and
   ``same_set_stores`` tests of the top-level testbench cover it.
-* The order of owed data. The model skips the owed read-out in a cycle with
-  a snoop in T1, ranks it below the installs and reads out the lowest slot
-  first, as the RTL did when the model was run. The rules of the section
-  "Owed data" came later, and the unit tests ``coh_owed_bound`` and
-  ``coh_small_owed_bound`` cover them.
-* The hold on retried first passes. The model still offers a fill buffer
-  line that owes data for its first pass again, which only costs cycles
-  there, because progress is not checked.
+* Most of the owed data order. The model has the rules of the section "Owed
+  data" (``OwedOrder``), but a snoop stays open until its data has left, so
+  with one open snoop at most one line owes data at a time. Oldest first and
+  the rule that a snoop in T1 takes no buffer line while owed data waits are
+  therefore never exercised, and only the rank of the read-out above the
+  installs is. The model counts no cycles either. The unit tests
+  ``coh_owed_bound`` and ``coh_small_owed_bound`` cover the order and the
+  bound.
+* The store buffer's lock slot reservation (``st_inst_room_i``). The model
+  has one store request at a time, so a slot is always free for the grant.
+* A MissRetry for the Upgrade of a hand-over, and error CompData. The MSHRs
+  always take the Upgrade, so no target is woken.
 * REQ slots. The reservation count of the fabric port's queue is not
   modelled, so no REQ slot is ever short.
 * The store buffer's back-off. A retried store may ask again in the next
@@ -1012,8 +1053,10 @@ It leaves out the following, to stay near five minutes.
 * Long locks. The model shows a lock for at most 3 cycles (``LockCycles``),
   which covers every store under "Line locks" above but not the 4 cycles of
   an AMO or a W-sized SC. The check that a snoop waits for at most the hold
-  window and one lock takes the lock's length as a parameter and was run
-  only at 3.
+  window and one lock takes the lock's length as a parameter. A copy of the
+  model before the install grant with ``LockCycles`` 4 found no error in
+  8,790,494 states in 1,166 s on two threads. The current model was not run
+  at 4.
 * Other requesters of the banks. The bank queue is granted in every cycle in
   which no locked write lands.
 * Progress beyond the snoop bound. The liveness form (a quiet state is
@@ -1073,10 +1116,26 @@ the matching rule is taken out of the RTL.
        reserved. T2 writes M and never frees that line. Once every victim
        buffer line is lost this way, no fill or upgrade is admitted again.
      - none yet
+   * - ``InstallGrant``
+     - A store misses and its ReadUnique is granted M. The second pass
+       writes M and wakes the store, and CompAck leaves. The home's
+       SnpShared is admitted ahead of the woken store, which is in T1 while
+       the snoop is in T2 (O, data) and goes back to T0. In T1 again it finds
+       O, and T2 sends an Upgrade, the second request for one store.
+     - ``coh_install_grant``, not yet run without the rule
+   * - ``AckAtInstall``
+     - A store misses and its ReadUnique is granted M, and CompAck leaves at
+       the last beat. A SnpShared reaches the fill buffer line before the
+       second pass, while another set holds the snoop data buffer line, so
+       the line owes its data. With a free buffer line instead, the second
+       pass finds O, hands the store to an Upgrade and sends the second
+       request.
+     - ``coh_install_grant``, not yet run without the rule
    * - (none)
      - A snoop leaves owed data in a fill buffer line whose second pass is
        already in the pipe, and the pass frees the line together with the
-       data. The second pass check in T1 was added for this.
+       data. The second pass check in T1 was added for this. With the
+       CompAck held until the install, this needs ``AckAtInstall`` off.
      - ``coh_second_pass_snoop``
 
 ``RowStall`` gives no error at the committed size. A first pass holds the
@@ -1090,8 +1149,9 @@ does. Without it the reservations leak one per upgrade, and the install
 channel stops for good after as many upgrades as there are victim buffer
 lines (4 in the large build, 2 in the small one).
 
-``SnoopBlocksNew`` changes nothing at this size. With ``UpgradeRelease`` on,
-the run without it reaches the same 8,639,504 states. A snoop waits only on the lock or hold
+``SnoopBlocksNew`` changed nothing at this size in the model before the
+install grant. With ``UpgradeRelease`` on, the run without it reached the
+same 8,639,504 states. A snoop waits only on the lock or hold
 window of the one request that the store buffer and the atomic source have
 open, so no other request is ready while it waits, except the SC that may
 pass it.

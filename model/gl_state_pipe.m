@@ -14,9 +14,11 @@ const
   HoldCycles : 4;        -- LR hold window
   LockCycles : 3;        -- grant to bank write, at most
   Stores     : true;     -- the store buffer's permission requests
+  Atomics    : true;     -- the atomic source's LR and SC
   EarlyLanding : false;  -- locked writes may land before the last cycle
   WaitBound  : HoldCycles + LockCycles + 1;   -- cycles a snoop may wait in a slot
   InstPassLimit : 8;     -- new snoops admitted ahead of a waiting install
+  OwedDepth  : NumWays + NumFill;   -- places that can owe data
 
 -- STALLS, each can be switched off to reproduce its counterexample
   RowStall       : true;   -- T0 issues no read when T2 writes a row
@@ -28,6 +30,9 @@ const
   VictimFirst    : true;   -- victim read queued before the fill write
   StateAfterData : true;   -- new state written after the fill data lands
   UpgradeRelease : true;   -- T2 of an upgrade frees its victim buffer line
+  InstallGrant   : true;   -- the install grants its waiting store or LR
+  AckAtInstall   : true;   -- a fill with such a target holds CompAck until the install
+  OwedOrder      : true;   -- owed lines oldest first, no snoop takes a buffer line past them
 
 type
   -- ways and lines are symmetric, so the checker may permute them
@@ -39,6 +44,7 @@ type
   QIdxT   : 0..BankQDepth-1;
   QCntT   : 0..BankQDepth;
   HoldT   : 0..HoldCycles;
+  OwedIdxT  : 0..OwedDepth-1;
   AgeT    : 0..LockCycles;
 
   StateT  : enum { StI, StS, StE, StO, StM };
@@ -140,6 +146,14 @@ type
     phase : SrcPhaseT;
     line  : LineT;
     sc    : boolean;        -- atomic source: SC next
+    asked : boolean;        -- a ReadUnique or Upgrade was sent for it
+  end;
+
+  -- a way or fill buffer line that owes snoop data
+  PlaceT : record
+    fromFb : boolean;
+    way    : WayT;
+    fb     : FbT;
   end;
 
 var
@@ -188,6 +202,10 @@ var
   -- install turn and second pass wait
   instPassed  : 0..InstPassLimit;
   pass2Waited : boolean;
+
+  -- owed lines, oldest first
+  owedQ   : array [OwedIdxT] of PlaceT;
+  owedCnt : 0..OwedDepth;
 
 -- HELPERS
 function Locked(l : LineT) : boolean;
@@ -310,6 +328,64 @@ end;
 function VbLive(l : LineT) : boolean;
 begin
   return exists v : VbT do vb[v].phase = VbSent & !vb[v].stale & vb[v].line = l endexists;
+end;
+
+-- a store or LR that waits on the MSHRs for this line
+function Target(l : LineT) : boolean;
+begin
+  return (st.phase = PhWait & st.line = l) | (am.phase = PhWait & am.line = l);
+end;
+
+-- CompAck of a fill with a store or LR target waits for the install
+function AckHeld(l : LineT) : boolean;
+begin
+  return AckAtInstall & Target(l) & FbHas(l);
+end;
+
+function OwedInPipe1(op : OpT; p : PlaceT) : boolean;
+begin
+  if !op.valid then return false; endif;
+  if op.kind != OpOwed then return false; endif;
+  if p.fromFb then return op.src = SrcFb & op.fb = p.fb; endif;
+  return op.src = SrcNone & op.way = p.way;
+end;
+
+function OwedPlaceInPipe(p : PlaceT) : boolean;
+begin
+  return OwedInPipe1(replay, p) | OwedInPipe1(t1, p) | OwedInPipe1(t2, p);
+end;
+
+procedure OwedPushWay(w : WayT);
+begin
+  assert owedCnt < OwedDepth "owed queue overflow";
+  undefine owedQ[owedCnt];
+  owedQ[owedCnt].fromFb := false;
+  owedQ[owedCnt].way := w;
+  owedCnt := owedCnt + 1;
+end;
+
+procedure OwedPushFb(e : FbT);
+begin
+  assert owedCnt < OwedDepth "owed queue overflow";
+  undefine owedQ[owedCnt];
+  owedQ[owedCnt].fromFb := true;
+  owedQ[owedCnt].fb := e;
+  owedCnt := owedCnt + 1;
+end;
+
+procedure OwedPop(op : OpT);
+var found : boolean;
+begin
+  found := false;
+  for i : OwedIdxT do
+    if i < owedCnt then
+      if !found & OwedInPipe1(op, owedQ[i]) then found := true; endif;
+      if found & i < owedCnt - 1 then owedQ[i] := owedQ[i + 1]; endif;
+    endif;
+  endfor;
+  assert found "owed read-out of a place not queued";
+  undefine owedQ[owedCnt - 1];
+  owedCnt := owedCnt - 1;
 end;
 
 function FreeVb() : boolean;
@@ -439,6 +515,7 @@ begin
     for t : SdbT do
       if !freeS & sdb[t].phase = SdbFree then freeS := true; s := t; endif;
     endfor;
+    if OwedOrder & owedCnt > 0 then freeS := false; endif;
     if hit then
       op.way := h;
       op.src := SrcNone;
@@ -554,7 +631,13 @@ begin
 
   -- atomics
   if !hit then
-    if op.kind = OpSc then op.res := ResFail; else op.res := ResMiss; endif;
+    if op.kind = OpSc then
+      op.res := ResFail;
+    elsif RowOwes(op) | FbLive(op.line) | VbLive(op.line) then
+      op.res := ResRetry;
+    else
+      op.res := ResMiss;
+    endif;
     return;
   endif;
   op.way := h;
@@ -574,8 +657,44 @@ begin
 end;
 
 -- T2
+-- INSTALL GRANT
+procedure Ask(var src : SourceT);
+begin
+  assert !src.asked "second ReadUnique or Upgrade for one store or LR";
+  src.asked := true;
+end;
+
+-- Only a MissRetry for the Upgrade of a hand-over or an error CompData may
+-- wake a target, and the model has neither.
+procedure WakeTarget(l : LineT);
+begin
+  assert !(AckAtInstall & Target(l)) "a store or LR woken by the install of its miss";
+  if st.phase = PhWait & st.line = l then st.phase := PhReady; endif;
+  if am.phase = PhWait & am.line = l then am.phase := PhReady; endif;
+end;
+
+-- The lock is shown from the cycle after T2, as for a grant from T1. An LR
+-- keeps the state it finds, and its window opens.
+procedure GrantTarget(l : LineT; w : WayT);
+begin
+  if st.phase = PhWait & st.line = l then
+    state[w] := StM;
+    stLock.valid := true;
+    stLock.line := l;
+    stLock.way := w;
+    stLock.age := 1;
+    st.phase := PhLock;
+  else
+    assert am.phase = PhWait & am.line = l & !am.sc "install grant without a target";
+    resv := true;
+    resvLine := l;
+    hold := HoldCycles;
+    am.phase := PhLrDone;
+  endif;
+end;
+
 procedure DoT2(var op : OpT);
-var e : BqEntryT; vbi : VbT;
+var e : BqEntryT; vbi : VbT; iw : WayT;
 begin
   if op.kind = OpSnoop then
     snp[op.line].phase := SpAnswered;
@@ -591,7 +710,10 @@ begin
     endif;
     if op.src = SrcNone & !isundefined(op.way) then
       state[op.way] := op.nstate;
-      if op.owe then owing[op.way] := true; endif;
+      if op.owe then
+        owing[op.way] := true;
+        OwedPushWay(op.way);
+      endif;
       if op.conv then
         mshr[op.line].kind := MsRead;
         mshr[op.line].uniq := true;
@@ -606,7 +728,10 @@ begin
       endif;
     elsif op.src = SrcFb then
       fb[op.fb].grant := op.nstate;
-      if op.owe then fb[op.fb].owe := true; endif;
+      if op.owe then
+        fb[op.fb].owe := true;
+        OwedPushFb(op.fb);
+      endif;
       if op.useSdb then
         sdb[op.sdb].phase := SdbFull;
         sdb[op.sdb].data := fb[op.fb].data;
@@ -628,6 +753,7 @@ begin
       vb[op.vb].phase := VbFree;
       undefine fb[op.fb];
       fb[op.fb].phase := FbFree;
+      if InstallGrant then WakeTarget(op.line); endif;
       return;
     endif;
     if op.res = ResRetry then
@@ -687,12 +813,25 @@ begin
   endif;
 
   if op.kind = OpFillDone then
+    iw := fb[op.fb].way;
     if StateAfterData then
-      state[fb[op.fb].way] := op.nstate;
+      state[iw] := op.nstate;
     endif;
     assert !op.owe "install of a fill entry that still owes data";
     undefine fb[op.fb];
     fb[op.fb].phase := FbFree;
+    if InstallGrant & Target(op.line) then
+      if op.nstate = StE | op.nstate = StM then
+        GrantTarget(op.line, iw);
+      elsif op.nstate = StS | op.nstate = StO then
+        -- hand-over, the target waits on an Upgrade sent in this pass
+        if st.phase = PhWait & st.line = op.line then Ask(st); else Ask(am); endif;
+        mshr[op.line].kind := MsUpg;
+        mshr[op.line].uniq := true;
+      else
+        WakeTarget(op.line);
+      endif;
+    endif;
     return;
   endif;
 
@@ -700,6 +839,7 @@ begin
     state[op.way] := StM;
     undefine mshr[op.line];
     mshr[op.line].kind := MsNone;
+    if InstallGrant & Target(op.line) then GrantTarget(op.line, op.way); endif;
     if UpgradeRelease then
       undefine vb[op.vb];
       vb[op.vb].phase := VbFree;
@@ -707,6 +847,7 @@ begin
     return;
   endif;
 
+  if op.kind = OpOwed & OwedOrder then OwedPop(op); endif;
   if op.kind = OpOwed & op.src = SrcFb then
     sdb[op.sdb].phase := SdbFull;
     sdb[op.sdb].data := fb[op.fb].data;
@@ -773,18 +914,24 @@ begin
         mshr[op.line].kind := MsRead;
       endif;
       mshr[op.line].uniq := true;
+      Ask(st);
       st.phase := PhWait;
     endif;
   else
-    if mshr[op.line].kind = MsNone & !FbHas(op.line) & !VbHas(op.line) then
+    if mshr[op.line].kind != MsNone then
+      am.phase := PhWait;
+    elsif FbHas(op.line) | VbHas(op.line) then
+      am.phase := PhReady;
+    else
       if WayHas(op.line) then
         mshr[op.line].kind := MsUpg;
       else
         mshr[op.line].kind := MsRead;
       endif;
       mshr[op.line].uniq := true;
+      Ask(am);
+      am.phase := PhWait;
     endif;
-    am.phase := PhWait;
   endif;
 end;
 
@@ -882,7 +1029,7 @@ begin
   pass2Req := exists e : FbT do fb[e].phase = FbReady & !fb[e].owe endexists;
   instValid := (exists e : FbT do fb[e].phase = FbWait endexists)
                | (exists l : LineT do mshr[l].kind = MsComp endexists);
-  retryReq := exists e : FbT do fb[e].phase = FbRetry endexists;
+  retryReq := exists e : FbT do fb[e].phase = FbRetry & !(OwedOrder & fb[e].owe) endexists;
   fillRoom := FreeVb();
   instWant := pass2Req | ((instValid | retryReq) & fillRoom);
   instWait := pass2Req | instValid | retryReq;
@@ -918,6 +1065,39 @@ begin
       endif;
     endfor;
   endif;
+  -- owed read-out, oldest first, right below the woken snoops
+  if OwedOrder & open & !took & owedCnt > 0 then
+    resvSdb := false;
+    for t : SdbT do
+      if !resvSdb & sdb[t].phase = SdbFree then resvSdb := true; s := t; endif;
+    endfor;
+    if resvSdb then
+      for i : OwedIdxT do
+        if !took & i < owedCnt then
+          if !OwedPlaceInPipe(owedQ[i]) then
+            ClearOp(c);
+            c.valid := true;
+            c.kind := OpOwed;
+            if owedQ[i].fromFb then
+              c.src := SrcFb;
+              c.fb := owedQ[i].fb;
+              c.line := fb[c.fb].line;
+            else
+              c.src := SrcNone;
+              c.way := owedQ[i].way;
+              c.line := tags[c.way];
+            endif;
+            c.sdb := s;
+            sdb[s].phase := SdbResv;
+            sdb[s].line := c.line;
+            next1 := c;
+            took := true;
+          endif;
+        endif;
+      endfor;
+    endif;
+  endif;
+
   if !took & snoopValid & snoopOk then
     ClearOp(c);
     c.valid := true;
@@ -977,7 +1157,7 @@ begin
   endif;
   if open & !took & retryReq & fillRoom then
     for e : FbT do
-      if !took & fb[e].phase = FbRetry then
+      if !took & fb[e].phase = FbRetry & !(OwedOrder & fb[e].owe) then
         ClearOp(c);
         c.valid := true;
         c.kind := OpFill;
@@ -992,9 +1172,9 @@ begin
     endfor;
   endif;
 
-  -- owed data read-out, skipped while T1 holds a snoop that may claim the
-  -- same snoop data buffer line
-  if open & !took & !(t1.valid & t1.kind = OpSnoop) then
+  -- Old owed read-out order, lowest place first and below the installs. It
+  -- is skipped while T1 holds a snoop that may claim the same buffer line.
+  if !OwedOrder & open & !took & !(t1.valid & t1.kind = OpSnoop) then
     resvSdb := false;
     for t : SdbT do
       if !resvSdb & sdb[t].phase = SdbFree then resvSdb := true; s := t; endif;
@@ -1125,11 +1305,12 @@ begin
 
   if hold > 0 then hold := hold - 1; endif;
 
-  -- a store or atomic waiting for its line is woken once the line is in
-  if st.phase = PhWait & mshr[st.line].kind = MsNone & !FbHas(st.line) & !VbHas(st.line) then
+  -- Without the install grant, a store or atomic waiting for its line is
+  -- woken once the line is in, and asks again.
+  if !InstallGrant & st.phase = PhWait & mshr[st.line].kind = MsNone & !FbHas(st.line) & !VbHas(st.line) then
     st.phase := PhReady;
   endif;
-  if am.phase = PhWait & mshr[am.line].kind = MsNone & !FbHas(am.line) & !VbHas(am.line) then
+  if !InstallGrant & am.phase = PhWait & mshr[am.line].kind = MsNone & !FbHas(am.line) & !VbHas(am.line) then
     am.phase := PhReady;
   endif;
 
@@ -1160,6 +1341,9 @@ begin
   t1 := next1;
   t2 := next2;
   eventDone := false;
+
+  if st.phase != PhReady & st.phase != PhPipe & st.phase != PhWait then undefine st.asked; endif;
+  if am.phase != PhReady & am.phase != PhPipe & am.phase != PhWait then undefine am.asked; endif;
 
   if !exists l : LineT do snp[l].phase = SpQueued | snp[l].phase = SpPipe
                           | snp[l].phase = SpWait endexists then
@@ -1193,6 +1377,7 @@ rule "home snoops"
   k != SnpInvalid
   & snp[l].phase = SpNone & OpenSnoops() < MaxSnoops
   & mshr[l].kind != MsComp & mshr[l].kind != MsCompPipe
+  & !AckHeld(l)
   & !exists v : VbT do vb[v].phase = VbGo & vb[v].line = l endexists
 ==>
 begin
@@ -1362,19 +1547,21 @@ begin
   st.phase := PhReady;
   st.line := l;
   st.sc := false;
+  st.asked := false;
 end;
 end;
 
 ruleset l : LineT do
 rule "LR arrives"
   !eventDone &
-  am.phase = PhIdle & st.phase = PhIdle
+  Atomics & am.phase = PhIdle & st.phase = PhIdle
 ==>
 begin
   eventDone := true;
   am.phase := PhReady;
   am.line := l;
   am.sc := false;
+  am.asked := false;
 end;
 end;
 
@@ -1386,6 +1573,7 @@ begin
   eventDone := true;
   am.phase := PhReady;
   am.sc := true;
+  am.asked := false;
 end;
 
 
@@ -1420,6 +1608,8 @@ begin
   waitAge := 0;
   instPassed := 0;
   pass2Waited := false;
+  undefine owedQ;
+  owedCnt := 0;
   undefine st;
   st.phase := PhIdle;
   undefine am;
@@ -1473,6 +1663,11 @@ invariant "no lost data"
   endforall;
 
 
+-- Only a fill granted M can owe data here, and every such fill is a
+-- ReadUnique with its store or LR target, whose CompAck waits for the install.
+invariant "no fill buffer line owes snoop data"
+  forall e : FbT do fb[e].phase != FbFree -> !fb[e].owe endforall;
+
 -- a victim buffer line is reserved only for the install that took it in T0
 function HoldsVb(op : OpT; v : VbT) : boolean;
 begin
@@ -1494,8 +1689,6 @@ cover "an operation goes back to T0"
 cover "a way owes snoop data"
   exists w : WayT do owing[w] endexists;
 
-cover "a fill buffer line owes snoop data"
-  exists e : FbT do fb[e].phase != FbFree & fb[e].owe endexists;
 
 cover "a snoop finds the victim buffer"
   exists v : VbT do vb[v].phase != VbFree & vb[v].phase != VbResv & vb[v].stale endexists;
@@ -1517,3 +1710,19 @@ cover "a Comp is installed"
 
 cover "two installs are between their passes"
   forall e : FbT do fb[e].phase = FbWrite | fb[e].phase = FbReady | fb[e].phase = FbPipe2 endforall;
+
+cover "an install grants its store or LR"
+  t2.valid & t2.kind = OpFillDone & Target(t2.line) & (t2.nstate = StE | t2.nstate = StM);
+
+cover "a second pass hands its target to an Upgrade"
+  t2.valid & t2.kind = OpFillDone & Target(t2.line) & (t2.nstate = StS | t2.nstate = StO);
+
+cover "an upgrade grants its store or LR"
+  t2.valid & t2.kind = OpUpgrade & Target(t2.line);
+
+cover "a CompAck waits for the install"
+  exists l : LineT do AckHeld(l) endexists;
+
+cover "an owed read-out is in T1 while an install waits"
+  t1.valid & t1.kind = OpOwed
+  & exists e : FbT do fb[e].phase = FbWait | fb[e].phase = FbReady endexists;
