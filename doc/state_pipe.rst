@@ -985,12 +985,11 @@ It checks the following.
   target, whose CompAck waits for the install.
 * Every case below is reached (``cover``): a snoop waits, an operation goes
   back to T0, a way owes data, an owed read-out is in T1 while an install
-  waits, a snoop finds the victim
-  buffer, a dirty victim waits for WbGo, an SC holds its lock, an LR window
-  is open, an SC is admitted inside its window, a Comp is installed, two
-  installs are between their passes, a CompAck waits for the install, an
-  install or an upgrade grants its store or LR, and a second pass hands its
-  target to an Upgrade.
+  waits, a snoop finds the victim buffer, a dirty victim waits for WbGo, an
+  SC holds its lock, an LR window is open, an SC is admitted inside its
+  window, a Comp is installed, two installs are between their passes, a
+  CompAck waits for the install, an install or an upgrade grants its store
+  or LR, and a second pass hands its target to an Upgrade.
 
 The invariant on fill buffer lines replaced the cover point for a fill buffer
 line that owes data, which is no longer reached. The owed fill buffer path,
@@ -1159,31 +1158,58 @@ pass it.
 Runs
 ----
 
-Four threads on a shared machine, rumur and ``cc -O2 -mcx16`` as in ``make
-model``, with a load of about 8 from other jobs. The wall time is that of the
-search, and the CPU time includes the compilation. On a machine with a load of
-about 20 the same search took 835 s. The state count at an error changes from
-run to run, because the threads reach it in a different order.
+Rumur and ``cc -O2 -mcx16`` as in ``make model``, on a machine shared with
+other jobs. The time is rumur's own search time. The state count at an error
+changes from run to run, because the threads reach it in a different order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 16 16 16 16
+   :widths: 40 8 16 16 10 10
 
    * - Run
+     - Threads
      - States
      - Rules fired
-     - Wall time
-     - CPU time
-   * - as kept, ``make model``
-     - 8,639,504
-     - 51,960,767
-     - 238 s
-     - 862 s
-   * - ``UpgradeRelease`` off
-     - 44,572 (error)
-     - 175,666
-     - 6 s
-     - 3 s
+     - Search
+     - Load
+   * - ``make model``, store copy
+     - 4
+     - 2,773,638
+     - 16,730,730
+     - 108 s
+     - about 12
+   * - ``make model``, atomic copy
+     - 4
+     - 5,223,210
+     - 31,462,322
+     - 209 s
+     - about 12
+   * - whole model, without the newest checks (see below)
+     - 4
+     - 8,072,177 (error)
+     - 48,863,632
+     - 719 s
+     - about 20
+   * - ``InstallGrant`` off
+     - 1
+     - 375,152 (error)
+     - 1,598,916
+     - 45 s
+     - about 20
+   * - ``AckAtInstall`` off
+     - 1
+     - 76,612 (error)
+     - 315,451
+     - 11 s
+     - about 20
+
+``make model`` took 354 s of wall time for the two copies, with their
+generation and compilation. The whole model was run by hand before the check
+that no target is woken by its install, the invariant on fill buffer lines
+and the cover points of the install grant and the owed read-out were added,
+none of which changes the states. Its one error was the cover point for a fill buffer line that
+owes data, which it never reached, and which the invariant replaced.
+``make model-state-pipe-full`` was not run to its end.
 
 Rules for the neighbouring units
 --------------------------------
