@@ -1184,6 +1184,12 @@ changes from run to run, because the threads reach it in a different order.
      - 31,462,322
      - 209 s
      - about 12
+   * - ``make model-state-pipe-full``
+     - 4
+     - 8,072,177
+     - 48,863,632
+     - 274 s
+     - about 11
    * - whole model, without the newest checks (see below)
      - 4
      - 8,072,177 (error)
@@ -1209,7 +1215,9 @@ that no target is woken by its install, the invariant on fill buffer lines
 and the cover points of the install grant and the owed read-out were added,
 none of which changes the states. Its one error was the cover point for a fill buffer line that
 owes data, which it never reached, and which the invariant replaced.
-``make model-state-pipe-full`` was not run to its end.
+``make model-state-pipe-full`` then found no error and reached every cover
+point. Its 274 s are below the limit of ``make model`` only on a lightly
+loaded machine, which is why ``make model`` runs the two copies.
 
 Rules for the neighbouring units
 --------------------------------
