@@ -79,13 +79,14 @@ $(BUILDS:%=elab-%): elab-%:
 # A model that runs past MODEL_TIMEOUT seconds fails, because it has to be cut down.
 # The state pipe model as a whole runs past it, so make model checks two copies,
 # one with the store buffer only and one with the atomic source only. The store
-# copy drops the three cover points that only LR and SC reach.
+# copy drops the three cover points that only LR and SC reach. The atomic copy
+# shows a lock for 4 cycles, as an AMO or a W-sized SC does.
 PIPE_COPIES := gl_state_pipe_stores gl_state_pipe_atomics
 
 model: $(filter-out $(OUT)/model/gl_state_pipe.pass,$(MODELS:model/%.m=$(OUT)/model/%.pass)) \
        $(PIPE_COPIES:%=$(OUT)/model/%.pass)
 
-$(OUT)/model/gl_state_pipe_stores.m: model/gl_state_pipe.m
+$(OUT)/model/gl_state_pipe_stores.m: model/gl_state_pipe.m Makefile
 	mkdir -p $(OUT)/model
 	sed -e 's/^  Atomics    : true; /  Atomics    : false;/' \
 	  -e '/^cover "an SC holds its lock"/,+1d' \
@@ -94,10 +95,12 @@ $(OUT)/model/gl_state_pipe_stores.m: model/gl_state_pipe.m
 	grep -q '^  Atomics    : false;' $@
 	test $$(grep -c '^cover' $@) -eq $$(( $$(grep -c '^cover' $<) - 3 ))
 
-$(OUT)/model/gl_state_pipe_atomics.m: model/gl_state_pipe.m
+$(OUT)/model/gl_state_pipe_atomics.m: model/gl_state_pipe.m Makefile
 	mkdir -p $(OUT)/model
-	sed -e 's/^  Stores     : true; /  Stores     : false;/' $< > $@
+	sed -e 's/^  Stores     : true; /  Stores     : false;/' \
+	  -e 's/^  LockCycles : 3; /  LockCycles : 4; /' $< > $@
 	grep -q '^  Stores     : false;' $@
+	grep -q '^  LockCycles : 4; ' $@
 
 $(PIPE_COPIES:%=$(OUT)/model/%.pass): $(OUT)/model/%.pass: $(OUT)/model/%.m
 	$(MODEL_RUN)

@@ -922,7 +922,7 @@ it is sent.
    * - store buffer requests, atomic requests (never both at once)
      - 1, 1
    * - hold window, lock shown at most, ``InstPassLimit``
-     - 4 cycles, 3 cycles, 8 snoops
+     - 4 cycles, 3 cycles (4 in the atomic copy), 8 snoops
 
 T0 follows the RTL in these details.
 
@@ -998,9 +998,10 @@ therefore reached only when ``AckAtInstall`` is off. In the RTL they remain
 for the fills that the model leaves out (a grant that fails the grant check).
 
 ``make model`` runs the model as two copies, because the whole model runs
-past five minutes on the shared machine. One copy has the store buffer only
+past five minutes on a busy shared machine. One copy has the store buffer only
 (``Atomics`` false, and the three cover points of LR and SC removed), the
-other has the atomic source only (``Stores`` false). The two sources never
+other has the atomic source only (``Stores`` false) and a lock of 4 cycles
+(``LockCycles``). The two sources never
 have a request open at once in the model anyway, so the split loses only the
 sequences in which a store follows an LR and SC, or the other way round, on
 state that the other source left. ``make model-state-pipe-full`` runs the
@@ -1049,13 +1050,12 @@ It leaves out the following, to stay near five minutes.
 * Events in the same cycle. At most one home or requester event happens
   between two clocks, which still allows every order of events.
 * Early landing. A locked write lands at the latest cycle (``EarlyLanding``).
-* Long locks. The model shows a lock for at most 3 cycles (``LockCycles``),
-  which covers every store under "Line locks" above but not the 4 cycles of
-  an AMO or a W-sized SC. The check that a snoop waits for at most the hold
-  window and one lock takes the lock's length as a parameter. A copy of the
-  model before the install grant with ``LockCycles`` 4 found no error in
-  8,790,494 states in 1,166 s on two threads. The current model was not run
-  at 4.
+* Long locks outside the atomic copy. The model file shows a lock for at
+  most 3 cycles (``LockCycles``), which covers every store under "Line
+  locks" above. The atomic copy of ``make model`` sets it to 4, the lock of
+  an AMO or a W-sized SC, and the check that a snoop waits for at most the
+  hold window and one lock follows the parameter. The whole model in
+  ``make model-state-pipe-full`` runs at 3.
 * Other requesters of the banks. The bank queue is granted in every cycle in
   which no locked write lands.
 * Progress beyond the snoop bound. The liveness form (a quiet state is
@@ -1176,14 +1176,26 @@ changes from run to run, because the threads reach it in a different order.
      - 4
      - 2,773,638
      - 16,730,730
-     - 108 s
-     - about 12
+     - 103 s
+     - about 7
    * - ``make model``, atomic copy
+     - 4
+     - 5,307,122
+     - 31,928,142
+     - 151 s
+     - about 7
+   * - atomic copy with a lock of 3 cycles
      - 4
      - 5,223,210
      - 31,462,322
      - 209 s
      - about 12
+   * - ``OwedOrder`` off, store copy, stopped by hand
+     - 2
+     - 6,450,000
+     - 17,870,441
+     - 400 s
+     - about 8
    * - ``make model-state-pipe-full``
      - 4
      - 8,072,177
@@ -1209,8 +1221,10 @@ changes from run to run, because the threads reach it in a different order.
      - 11 s
      - about 20
 
-``make model`` took 354 s of wall time for the two copies, with their
-generation and compilation. The whole model was run by hand before the check
+``make model`` took 125 s and 171 s of wall time for the two copies, with
+their generation and compilation. The ``OwedOrder`` run found no error
+before it was stopped, with its queue still growing, so the old order gives
+the store copy more than twice the states. The whole model was run by hand before the check
 that no target is woken by its install, the invariant on fill buffer lines
 and the cover points of the install grant and the owed read-out were added,
 none of which changes the states. Its one error was the cover point for a fill buffer line that
