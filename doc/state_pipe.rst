@@ -994,8 +994,9 @@ It checks the following.
 The invariant on fill buffer lines replaced the cover point for a fill buffer
 line that owes data, which is no longer reached. The owed fill buffer path,
 the second pass check for owed data and the hold of a retried first pass are
-therefore reached only when ``AckAtInstall`` is off. In the RTL they remain
-for the fills that the model leaves out (a grant that fails the grant check).
+therefore reached only when ``AckAtInstall`` is off. The specification still
+needs them for the fills that the model leaves out (a grant that fails the
+grant check).
 
 ``make model`` runs the model as two copies, because the whole model runs
 past five minutes on a busy shared machine. One copy has the store buffer only
