@@ -948,10 +948,13 @@ it is sent.
    * - store buffer requests, atomic requests (never both at once)
      - 1, 1
    * - hold window, lock shown at most, ``InstPassLimit``
-     - 4 cycles, 3 cycles, 8 snoops
+     - 4 cycles, 3 cycles (4 in the atomic copy), 8 snoops
 
 T0 follows the RTL in these details.
 
+* The owed read-out ranks right below the woken snoops and takes the oldest
+  owed line first. A first pass that went back to waiting while its line
+  owes data is not offered again until the read-out.
 * A second pass may go in a cycle in which T2 writes a row.
 * A second pass that was refused goes ahead of the install channel in the
   next cycle.
@@ -974,6 +977,14 @@ T1 decides a store request in this order.
 #. A missing line goes to the MSHRs, which take the store as a target, refuse
    it while its line is in a buffer, or open a ReadUnique.
 
+An LR that misses, or finds its line in S or O, asks in the same way, and one
+whose line is in a buffer or owes data is retried. A store or LR that became
+a target waits until the install of its miss grants it (section Install
+grant). A second pass in E or M and an upgrade grant and lock the line in
+T2, a second pass in S or O sends the target's Upgrade in the same T2, and
+the home sends no snoop on a fill buffer line with a target, because its
+CompAck waits for the install.
+
 It checks the following.
 
 * No row is written from a stale read (asserted at every row write).
@@ -990,11 +1001,38 @@ It checks the following.
   still in the pipe.
 * An SC admitted while its window is open succeeds.
 * A snoop waits in a slot for at most the hold window and one lock.
+* Between the arrival of a store or LR and its grant, at most one ReadUnique
+  or Upgrade is sent for it. This is the progress form of the section
+  Install grant, without its error cases, which the model does not have.
+* A store or LR is never woken by the install of its miss, since the model
+  has no MissRetry and no error CompData.
+* No fill buffer line owes snoop data. Only a fill granted M can owe data in
+  the model, and every such fill is a ReadUnique with its store or LR
+  target, whose CompAck waits for the install.
 * Every case below is reached (``cover``): a snoop waits, an operation goes
-  back to T0, a way and a fill buffer line owe data, a snoop finds the victim
-  buffer, a dirty victim waits for WbGo, an SC holds its lock, an LR window
-  is open, an SC is admitted inside its window, a Comp is installed, and two
-  installs are between their passes.
+  back to T0, a way owes data, an owed read-out is in T1 while an install
+  waits, a snoop finds the victim buffer, a dirty victim waits for WbGo, an
+  SC holds its lock, an LR window is open, an SC is admitted inside its
+  window, a Comp is installed, two installs are between their passes, a
+  CompAck waits for the install, an install or an upgrade grants its store
+  or LR, and a second pass hands its target to an Upgrade.
+
+The invariant on fill buffer lines replaced the cover point for a fill buffer
+line that owes data, which is no longer reached. The owed fill buffer path,
+the second pass check for owed data and the hold of a retried first pass are
+therefore reached only when ``AckAtInstall`` is off. The specification still
+needs them for the fills that the model leaves out (a grant that fails the
+grant check).
+
+``make model`` runs the model as two copies, because the whole model runs
+past five minutes on a busy shared machine. One copy has the store buffer only
+(``Atomics`` false, and the three cover points of LR and SC removed), the
+other has the atomic source only (``Stores`` false) and a lock of 4 cycles
+(``LockCycles``). The two sources never
+have a request open at once in the model anyway, so the split loses only the
+sequences in which a store follows an LR and SC, or the other way round, on
+state that the other source left. ``make model-state-pipe-full`` runs the
+whole model outside ``make model``.
 
 CBOs, WriteClean and the flush walker are not in the model. Their rules are
 covered by the unit tests ``coh_amo_*``, including the random tests with
@@ -1015,14 +1053,18 @@ It leaves out the following, to stay near five minutes.
   an owed read-out never waits behind more than one snoop, so the model has
   no ``LowPassLimit`` counter. The ``stores_snoop_flood`` and
   ``same_set_stores`` tests of the top-level testbench cover it.
-* The order of owed data. The model skips the owed read-out in a cycle with
-  a snoop in T1, ranks it below the installs and reads out the lowest slot
-  first, as the RTL did when the model was run. The rules of the section
-  "Owed data" came later, and the unit tests ``coh_owed_bound`` and
-  ``coh_small_owed_bound`` cover them.
-* The hold on retried first passes. The model still offers a fill buffer
-  line that owes data for its first pass again, which only costs cycles
-  there, because progress is not checked.
+* Most of the owed data order. The model has the rules of the section "Owed
+  data" (``OwedOrder``), but a snoop stays open until its data has left, so
+  with one open snoop at most one line owes data at a time. Oldest first and
+  the rule that a snoop in T1 takes no buffer line while owed data waits are
+  therefore never exercised, and only the rank of the read-out above the
+  installs is. The model counts no cycles either. The unit tests
+  ``coh_owed_bound`` and ``coh_small_owed_bound`` cover the order and the
+  bound.
+* The store buffer's lock slot reservation (``st_inst_room_i``). The model
+  has one store request at a time, so a slot is always free for the grant.
+* A MissRetry for the Upgrade of a hand-over, and error CompData. The MSHRs
+  always take the Upgrade, so no target is woken.
 * REQ slots. The reservation count of the fabric port's queue is not
   modelled, so no REQ slot is ever short.
 * The store buffer's back-off. A retried store may ask again in the next
@@ -1035,11 +1077,12 @@ It leaves out the following, to stay near five minutes.
 * Events in the same cycle. At most one home or requester event happens
   between two clocks, which still allows every order of events.
 * Early landing. A locked write lands at the latest cycle (``EarlyLanding``).
-* Long locks. The model shows a lock for at most 3 cycles (``LockCycles``),
-  which covers every store under "Line locks" above but not the 4 cycles of
-  an AMO or a W-sized SC. The check that a snoop waits for at most the hold
-  window and one lock takes the lock's length as a parameter and was run
-  only at 3.
+* Long locks outside the atomic copy. The model file shows a lock for at
+  most 3 cycles (``LockCycles``), which covers every store under "Line
+  locks" above. The atomic copy of ``make model`` sets it to 4, the lock of
+  an AMO or a W-sized SC, and the check that a snoop waits for at most the
+  hold window and one lock follows the parameter. The whole model in
+  ``make model-state-pipe-full`` runs at 3.
 * Other requesters of the banks. The bank queue is granted in every cycle in
   which no locked write lands.
 * Progress beyond the snoop bound. The liveness form (a quiet state is
@@ -1099,10 +1142,26 @@ the matching rule is taken out of the RTL.
        reserved. T2 writes M and never frees that line. Once every victim
        buffer line is lost this way, no fill or upgrade is admitted again.
      - none yet
+   * - ``InstallGrant``
+     - A store misses and its ReadUnique is granted M. The second pass
+       writes M and wakes the store, and CompAck leaves. The home's
+       SnpShared is admitted ahead of the woken store, which is in T1 while
+       the snoop is in T2 (O, data) and goes back to T0. In T1 again it finds
+       O, and T2 sends an Upgrade, the second request for one store.
+     - ``coh_install_grant``, not yet run without the rule
+   * - ``AckAtInstall``
+     - A store misses and its ReadUnique is granted M, and CompAck leaves at
+       the last beat. A SnpShared reaches the fill buffer line before the
+       second pass, while another set holds the snoop data buffer line, so
+       the line owes its data. With a free buffer line instead, the second
+       pass finds O, hands the store to an Upgrade and sends the second
+       request.
+     - ``coh_install_grant``, not yet run without the rule
    * - (none)
      - A snoop leaves owed data in a fill buffer line whose second pass is
        already in the pipe, and the pass frees the line together with the
-       data. The second pass check in T1 was added for this.
+       data. The second pass check in T1 was added for this. With the
+       CompAck held until the install, this needs ``AckAtInstall`` off.
      - ``coh_second_pass_snoop``
 
 ``RowStall`` gives no error at the committed size. A first pass holds the
@@ -1116,8 +1175,9 @@ does. Without it the reservations leak one per upgrade, and the install
 channel stops for good after as many upgrades as there are victim buffer
 lines (4 in the large build, 2 in the small one).
 
-``SnoopBlocksNew`` changes nothing at this size. With ``UpgradeRelease`` on,
-the run without it reaches the same 8,639,504 states. A snoop waits only on the lock or hold
+``SnoopBlocksNew`` changed nothing at this size in the model before the
+install grant. With ``UpgradeRelease`` on, the run without it reached the
+same 8,639,504 states. A snoop waits only on the lock or hold
 window of the one request that the store buffer and the atomic source have
 open, so no other request is ready while it waits, except the SC that may
 pass it.
@@ -1125,31 +1185,80 @@ pass it.
 Runs
 ----
 
-Four threads on a shared machine, rumur and ``cc -O2 -mcx16`` as in ``make
-model``, with a load of about 8 from other jobs. The wall time is that of the
-search, and the CPU time includes the compilation. On a machine with a load of
-about 20 the same search took 835 s. The state count at an error changes from
-run to run, because the threads reach it in a different order.
+Rumur and ``cc -O2 -mcx16`` as in ``make model``, on a machine shared with
+other jobs. The time is rumur's own search time. The state count at an error
+changes from run to run, because the threads reach it in a different order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 16 16 16 16
+   :widths: 40 8 16 16 10 10
 
    * - Run
+     - Threads
      - States
      - Rules fired
-     - Wall time
-     - CPU time
-   * - as kept, ``make model``
-     - 8,639,504
-     - 51,960,767
-     - 238 s
-     - 862 s
-   * - ``UpgradeRelease`` off
-     - 44,572 (error)
-     - 175,666
-     - 6 s
-     - 3 s
+     - Search
+     - Load
+   * - ``make model``, store copy
+     - 4
+     - 2,773,638
+     - 16,730,730
+     - 103 s
+     - about 7
+   * - ``make model``, atomic copy
+     - 4
+     - 5,307,122
+     - 31,928,142
+     - 151 s
+     - about 7
+   * - atomic copy with a lock of 3 cycles
+     - 4
+     - 5,223,210
+     - 31,462,322
+     - 209 s
+     - about 12
+   * - ``OwedOrder`` off, store copy, stopped by hand
+     - 2
+     - 6,450,000
+     - 17,870,441
+     - 400 s
+     - about 8
+   * - ``make model-state-pipe-full``
+     - 4
+     - 8,072,177
+     - 48,863,632
+     - 274 s
+     - about 11
+   * - whole model, without the newest checks (see below)
+     - 4
+     - 8,072,177 (error)
+     - 48,863,632
+     - 719 s
+     - about 20
+   * - ``InstallGrant`` off
+     - 1
+     - 375,152 (error)
+     - 1,598,916
+     - 45 s
+     - about 20
+   * - ``AckAtInstall`` off
+     - 1
+     - 76,612 (error)
+     - 315,451
+     - 11 s
+     - about 20
+
+``make model`` took 125 s and 171 s of wall time for the two copies, with
+their generation and compilation. The ``OwedOrder`` run found no error
+before it was stopped, with its queue still growing, so the old order gives
+the store copy more than twice the states. The whole model was run by hand before the check
+that no target is woken by its install, the invariant on fill buffer lines
+and the cover points of the install grant and the owed read-out were added,
+none of which changes the states. Its one error was the cover point for a fill buffer line that
+owes data, which it never reached, and which the invariant replaced.
+``make model-state-pipe-full`` then found no error and reached every cover
+point. Its 274 s are below the limit of ``make model`` only on a lightly
+loaded machine, which is why ``make model`` runs the two copies.
 
 Rules for the neighbouring units
 --------------------------------
