@@ -7,6 +7,7 @@ cd "$root"
 pattern=${1:-}
 jobs=${TEST_JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-900}
+image_timeout_s=${IMAGE_TIMEOUT:-3600}
 out=$(realpath -m "${OUT:-build}")
 log_dir=$out/tests
 known_file=dv/known_failures.txt
@@ -155,8 +156,8 @@ run_batch() {
 }
 
 launch() {
-  local folder=$1 command=$2 log=$3 counts=${4:-}
-  env $(folder_env "$folder") ${counts:+COVER_DIR=$counts} timeout -k 10 "$timeout_s" bash -c "$command" > "$log" 2>&1 < /dev/null &
+  local folder=$1 command=$2 log=$3 counts=${4:-} limit=${5:-$timeout_s}
+  env $(folder_env "$folder") ${counts:+COVER_DIR=$counts} timeout -k 10 "$limit" bash -c "$command" > "$log" 2>&1 < /dev/null &
 }
 
 trap 'kill ${!job_index[*]} 2> /dev/null; exit 130' INT TERM
@@ -168,7 +169,7 @@ known_failed=0
 report() {
   local name=$1 status=$2 took=$3 log=$4 why=$5
   local note=""
-  [[ $status -eq 124 ]] && note=" (timeout after ${timeout_s} s)"
+  [[ $status -eq 124 ]] && note=" (timeout)"
   if [[ $status -eq 0 ]]; then
     passed=$((passed + 1))
     if [[ -n ${known[$name]:-} ]]; then
@@ -187,9 +188,11 @@ report() {
 }
 
 # Images that most tests wait for are built first. A build takes two cores,
-# because Verilator compiles with -j 2.
+# because Verilator compiles with -j 2. A top-level image with coverage
+# counters compiles one large file for over ten minutes on a busy machine, so
+# builds have a limit of their own.
 launch_image() {
-  launch "${image_folders[$1]}" "${image_commands[$1]}" "$log_dir/image_$1.log"
+  launch "${image_folders[$1]}" "${image_commands[$1]}" "$log_dir/image_$1.log" "" "$image_timeout_s"
 }
 
 image_built=()
