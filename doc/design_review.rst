@@ -116,9 +116,9 @@ unit tests.
        while a snoop waits.
      - ``top_*_snoop_bound``, ``top_*_dirty_snoop_bound`` and
        ``top_*_dirty_snoops_starved``, unit tests ``coh_owed_data`` and
-       ``coh_notice_overflow``. Chained LR windows have no test that checks
-       the 32-cycle bound. The random atomic tests run LRs among snoops but
-       do not check it.
+       ``coh_notice_overflow``. ``top_*_lr_chain_snoops`` issues LRs back to
+       back on one line and to other lines every few cycles, with snoops to
+       the line, and checks every answer against 32 cycles.
    * - R9
      - A CBO clean sends WriteClean and leaves the line in the array. The line
        is evicted before WbGo, so the data is gone at WbGo, the home keeps the

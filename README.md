@@ -324,16 +324,29 @@ It passes the check. The other units have not been laid out.
   O or an unused code, and two of them with the error flag). The tests check
   the error registers, the state installed as later stores, snoops and loads
   see it, and that every load, store and atomic waiting on the read completes.
-- `make model` runs the two Murphi models (`model/README.rst`). The protocol
-  model covers two caches and two lines (290,612 states) and the state pipe
-  model one set with the store source (8,639,504 states, about 4 minutes).
-  Both find no error. `make model-protocol3` checks the protocol model at
-  three caches and two lines, without its liveness property, and finds no
-  error in 19,863,659 states.
+- `make model` runs the protocol model at two caches and two lines (290,612
+  states, no error) and the state pipe model of one set in two copies, one
+  with the store buffer (2,773,638 states) and one with the atomic source
+  and four-cycle locks (5,307,122 states), both without error and with every
+  cover point hit (`model/README.rst`). The state pipe model has the install
+  grant, the CompAck held until the install and the owed read-out order, and
+  with the install grant switched off it finds the store that asks twice.
+  `make model-protocol3` checks the protocol model at three caches and two
+  lines without its liveness property and finds no error in 19,863,659
+  states, and `make model-state-pipe-full` runs the whole state pipe model
+  (8,072,177 states, no error).
 - `make formal` proves with SymbiYosys that the elastic buffer, the FIFO and
-  the credit link lose, duplicate and reorder nothing (unbounded), and that no
-  two MSHRs, queued misses or fill buffer lines hold one line (small build,
-  bounded at 7 cycles). It takes about 5 minutes.
+  the credit link lose, duplicate and reorder nothing (unbounded), that the
+  fabric port takes every snoop and answers it while REQ and DAT out have no
+  credit (unbounded), that the store buffer keeps at most one open entry per
+  line, asks and is granted in program order per line and never puts one line
+  in two lock slots (four entries, k-induction), and that no two MSHRs,
+  queued misses or fill buffer lines hold one line (small build, bounded at 7
+  cycles). It also proves mutant m28 equivalent to the flush walker
+  (`make formal-m28`). Each property runs as a concurrent assertion in the
+  simulations of `dv/formal` as well. One lock per line across the store
+  buffer's and the atomic unit's slots is checked only by the assertion
+  `a_one_lock_owner` in every simulation.
 - `make test` builds its images with Verilator line coverage (which counts
   branches too) and the cover points of `dv/cover`, and every test writes its
   counts to a folder of its own. `make coverage` merges them with
@@ -393,10 +406,12 @@ It passes the check. The other units have not been laid out.
   recompiles every file.
 - Of the 30 rows, 27 are killed. m20 in `gl_st_buf`, which changes only the
   reset value of a payload flop, and m23 in the load pipe are waived with
-  their reasons in the table (the two allowed waivers). m28 in the flush walker
-  survives (see the known issues), so `make mutants` fails. m25, m27 and m30
-  survived the test first named in their rows and name the test that kills
-  them.
+  their reasons in the table (the two allowed waivers). m28, which removes
+  the reset of the flush walker's step counter, survives every test and is
+  proved equivalent by `make formal-m28`, a k-induction over a miter of the
+  walker and its mutant from any reset, which the mutant run calls for that
+  row. m25, m27 and m30 survived the test first named in their rows and name
+  the test that kills them.
 
 ## Throughput analysis
 
@@ -434,31 +449,30 @@ over its loops.
 
 Every test of `make test` passes except those listed in
 `dv/known_failures.txt`, which the test runner reads and which are repeated
-here.
+here. Cover points that no test reaches yet are listed with their reasons in
+`dv/cover/known_unhit.txt`, which `make coverage` reads in the same way.
 
 | item | reason |
 |---|---|
-| `top_large_stores_fill_error_s201` and `top_small_stores_fill_error_s201` fail | The reference model drops every live store of a line whose CompData carries the error flag, but the specification drops only the store buffer entry that waits on that fill. A store in a newer entry of the line survives, and a later load that sees it is flagged. The testbench is wrong here, not the cache. |
-| A woken store or atomic is not guaranteed its grant | After its Upgrade or fill is installed, it asks for the line again, and a snoop can take the line in between. Stores and atomics made progress in every test, but nothing bounds the number of rounds under contention. The LR/SC contention test allows 5,000 cycles per lock loop, a figure the specification does not give. |
-| The state pipe model lacks the turn of the lowest sources, the hold of a retried first pass, CBOs, WriteClean, the flush walker, the install grant, the new order of the owed read-out, and four-cycle locks in `make model` | These were added to the RTL or the specification after the model was written, and the model was not brought up to them. The model's notes list what it leaves out. A copy with four-cycle locks, run by hand, found no error in 8,790,494 states. |
-| Protocol model checked at two caches and two lines in `make model` | Two attempts to shrink the state did not fit three caches and two lines into five minutes. `make model-protocol3` checks three caches and two lines without the liveness property, whose pass does not finish there. It found no error in 19,863,659 states (5,107 s of search on two threads). |
+| Cover points never hit | SnpShared and SnpUnique meeting a read that waits for its CompData, and SnpInvalid meeting a line in O pinned by a WriteClean, need an order of home messages that no test arranges. The three points of a snoop meeting a converted Upgrade are believed unreachable, because the home sends no snoop for a line while this cache's transaction on it is open, but this was not proved. `make coverage` names each point it did not see. |
+| One lock per line across the store buffer's and the atomic unit's slots is not proved formally | The assertion `a_one_lock_owner` checks it in every simulation. A proof needs a harness of the state pipe's lock compare, which was not written. |
+| The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
+| The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model within its 300 s limit, and these parts would not fit. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
+| The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
+| The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, but the large build was not synthesized again. |
+| The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged, so the released RTL has no synthesis or timing figures of its own. |
+| `gl_mshr` alone has no synthesis figures in the large build | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
+| Layout covers one unit, and the netlist simulations are not built | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small build has been run (it passes). The other units, with their macros, the top-level test on the synthesized netlist and the simulation from X have not been run. The reset is a false path in layout too, so its recovery and removal are not timed. |
+| The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
+| A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
+| The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 4 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
+| WbData and SnpData from a victim buffer line have no stated bound | They rank below the snoop data buffer lines at DAT out. |
+| A CompData that follows a Comp taken as a grant error can be taken by the next read | Once the MSHR carries a new read on the same `txn`, late beats of the voided read look like the new read's data. The protocol chapter, section "Grant checks", says so. |
 | A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
-| Owed snoop data is bounded only while the line port is granted | The bound of the state pipe chapter, section "Owed data", holds over runs in which DAT out accepts and the line port is granted whenever it asks. Load replays, store writes and AMO writes outrank the line port, so the core's traffic can add to the wait without a stated limit. |
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
-| Seven cover points are never hit, so `make coverage` fails | SnpShared or SnpUnique meeting a read wait (two points) needs the home to snoop the cache as owner of an E line whose Evict is still in flight while the cache reads the line again, and no test has met it. SnpInvalid meeting a clean pin in O (one point) needs a WriteClean open on an O line while a sharer upgrades, and no test has met it either. We believe a snoop cannot meet a converted Upgrade (three points) under the home's grant rules, because the snoop that converts the Upgrade removes the cache as holder and the cache is listed again only at its CompData. No proof was run, so those points stay. A reset during a flush-all is the next row. |
-| `gl_coh.sv`, `gl_mshr.sv` and `gl_l1d.sv` are past about 600 lines | Most of their length is ports and wiring between the stage and buffer modules; the decision logic is in the submodules. |
+| `gl_coh.sv`, `gl_mshr.sv`, `gl_l1d.sv` and `gl_amo.sv` are past about 600 lines | Most of their length is ports, wiring between the stage and buffer modules, and assertion blocks; the decision logic is in the submodules. |
 | Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
-| A kill reaches `ld_rsp_valid_o` through logic | The specification lets a kill remove a response in its own cycle, so this output is not purely registered. The load request stop is the OR of the input buffer's stop register and the flush hold register. |
-| MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`). 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
-| The large build fails setup by 292.2 ps after synthesis | On revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's miss through the MSHR allocation, where the store buffer's permission miss waits for the loads of the same cycle, and the state pipe's result into the store buffer's entries. The miss hand-off change of a909d21 shortened the matching path of the small build by 440 ps, but the large build has not been synthesized again. `make synth-gl_l1d_large` took 1 hour 48 minutes (24 minutes of CPU) on the shared machine. |
-| `gl_mshr` alone has no synthesis figures | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
-| The small build's worst paths end at the fill buffer's cover register | The cover is computed from the fill buffer's next state, so a kill (+196.9 ps) and a load miss merging into an open line (+522.1 ps) both reach it in the same cycle. A merge only goes into an open line, which a mark never covers, so the registered targets would do. |
-| Layout covers one unit | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small configuration has been run (it passes). The other units, with their macros, and the netlist simulation from X have not been run. The reset stays a false path in the layout too, so its recovery and removal are not timed. |
-| `gl_coh.sv`, `gl_mshr.sv` and `gl_l1d.sv` are past about 600 lines | Most of their length is ports and wiring between the stage and buffer modules; the decision logic is in the submodules. |
-| Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
-| A kill reaches `ld_rsp_valid_o` through logic | The specification lets a kill remove a response in its own cycle, so this output is not purely registered. The load request stop is the OR of the input buffer's stop register and the flush hold register. The SDC gives the path from the kill inputs to this output a third of the cycle. |
-| MSHR formal proof is bounded at 7 cycles | Induction does not close, and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
+| A kill reaches `ld_rsp_valid_o` through logic | The specification lets a kill remove a response in its own cycle, so this output is not purely registered. The SDC gives that path its own budget. |
 | The home model's final sweep handles at most 64 lines held by the cache | It snoops every held line at once and runs out of snoop ids above that, so random tests keep their line pools small. |
-| No test checks the snoop bound with chained LR windows (design review R8) | The random atomic tests run LRs among snoops, but only the snoop-bound tests check the 32-cycle figure, and they issue no LRs. |
-| Mutant m28 survives | It removes the reset of the flush walker's step counter. The walk sets the counter to zero before its first step, and the state pipe sees the counter only while a step is offered, so no test can tell. No equivalence proof was run, and both waivers are taken. |
-| No test resets the cache during a flush-all | The testbench's register driver expects an answer to every request, and a reset loses a register request in flight, so a random test with frequent flush-alls and resets fails in the testbench (seed 86 of an `amo_reset` run with a flush-all every 5 atomics and 10 resets). `top_*_amo_reset` resets the cache with atomics in flight. |
+| The reference model's rule for stores dropped by a fill error is loose | A fill error may drop any leading run of the line's live stores that transferred up to 16 cycles after the last error beat, because the store buffer's entry bounds do not show at the ports. |
+| Coverage counts a line once per source position | A line or branch is hit if any instance in either build hit it, so a line reached only in one build counts as covered in both. |
