@@ -34,9 +34,12 @@ SIM := $(BUILD)/$(IMAGE)/Vgl_tb_top
 # Verilator runs in REPO and is given the sources by relative name, so the
 # generated C++ of two copies of the repository is the same and a compiler
 # cache can share it.
+# The code that runs once at start-up, which holds every coverage point's
+# declaration, is compiled without optimization, because at -O1 it took one
+# compiler process over a quarter of an hour.
 VFLAGS := --binary --timing --assert -j $(JOBS) --top-module gl_tb_top \
           --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-          -CFLAGS $(OPT) -CFLAGS -I$(REPO)/dv/ref +incdir+dv/tb
+          -CFLAGS -I$(REPO)/dv/ref +incdir+dv/tb -MAKEFLAGS OPT_FAST=$(OPT) -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: build run equiv clean
 
