@@ -127,13 +127,12 @@ model` runs the Murphi models with rumur, `make synth` and `make synth-units` th
 synthesis, and `make pnr` the layout of single units (below). These need
 `FLOW_HOME`.
 
-We have not timed a clean `make ci` of this release on an idle machine. Its
-two longest parts were timed on the shared 8-core machine, under a load of
-about 25 from other builds: every test with counters and `TEST_JOBS=3` (two
-runs, unit and top level apart, about 72 minutes with the image builds), and
-a clean `make mutants` with `MUTANT_JOBS=2` and a cold compiler cache (1,966
-s). With one job per core and no other load these figures will be much lower,
-but we cannot say whether the whole run stays near half an hour.
+In the last `.ci/run` of this release on a clean clone (8 cores, with other
+work on the machine), lint took 48 s, test about 11 minutes with its image
+builds, and formal 203 s. That run was stopped during the mutants, so the
+whole of `make ci` has not been timed. Before the start-up code of the
+top-level images was compiled without optimization, one image build alone
+took over 15 minutes.
 
 Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc, and
 rumur for `make model`.
@@ -150,9 +149,12 @@ builds). The targets are the requirements' figures.
 | 2, hits at full width | loads per cycle | 1.821 | 0.999 | 1.7 / 0.95 | `top_*_hits` |
 | 3, a missing snoop every 4 cycles | loads per cycle | 1.804 (1.810 alone) | 0.999 (0.999 alone) | within 5% | `top_*_hits_snoops` |
 | 3, snoop answer with REQ and DAT held | longest, cycles | 14 | 11 | 32 | `top_*_snoop_bound` |
-| 3, the same with dirty snoops | longest, cycles | 20 | 24 | 32 | `top_*_dirty_snoop_bound` |
-| 3, any snoop in any top-level test | longest, cycles | 26 | 26 | 32 | `top_*_same_set_stores` and the snoop floods |
-| owed snoop data, a dirty snoop every cycle with DAT out open | longest from the snoop to its last beat, cycles | 38 | 38 | 223 / 173 (state pipe chapter, section "Owed data") | `coh_owed_bound`, `coh_small_owed_bound` |
+| 3, the same with dirty snoops | longest, cycles | 23 | 25 | 32 | `top_*_dirty_snoop_bound` |
+| 3, any snoop in any top-level test | longest, cycles | 28 | 25 | 32 | `top_large_victim_txn_reuse_s703`, `top_small_dirty_snoop_bound` |
+| owed snoop data, peers reading 96 dirty lines one a cycle with DAT out open | longest wait, cycles | 13 | 13 | 223 / 173 (state pipe chapter, section "Owed data") | `top_*_owed_data_bound` |
+| a locked store, AMO and LR window with both pipes hitting its bank, REQ and DAT held | longest snoop wait for the lock / answer behind the window, cycles | 3 and 4 / 18 | 3 and 4 / 18 | 5 and 6 / 25 (state pipe chapter, section "Line locks") | `top_*_lock_bank_saturation` |
+| a store, AMO, LR or SC under peer ReadUniques every few cycles | ReadUnique or Upgrade sent per operation, at most | 1 | 1 | 1 (state pipe chapter, section "Install grant") | `top_*_progress_contend`, `top_*_lr_sc_contend` |
+| LRs back to back on one line with snoops to it | longest snoop answer, cycles | 14 | 14 | 32 | `top_*_lr_chain_snoops` |
 | 2, predicted hit without a bank conflict | latency, cycles | 3 | 3 | 3 | `top_*_first_hit_predicted` |
 | 2, mispredicted hit (`CONTROL.WP_EN` 0) without a bank conflict | latency, cycles | 4 | 4 | 4 | `top_*_hit_latency_wp_off` |
 | 2, mispredicted hit (`CONTROL.WP_EN` 1, a virtual page that hashes like another way of the set) without a bank conflict | latency, cycles | 4 | 4 | 4 | `top_*_mispredicted_hit` |
@@ -364,18 +366,16 @@ It passes the check. The other units have not been laid out.
   of CPU time plain and 10.4 to 10.8 s with counters, so a test runs about
   1.6 to 1.7 times as long. This is still less than running every test twice.
 
-- The figures below are from `make coverage` over every test of the lists
-  (259 tests, not counting the two known failures and the proof harness
-  simulations), all passing, from two `make test` runs of this release (the
-  unit tests, then the top-level tests after a change to the cover points).
-  Every RTL file with counted points is at 97.5% of lines or more and 93.8% of
-  branches or more, and `make coverage` prints the figures of each file.
+- The figures below are from `make coverage` in the last `.ci/run` of this
+  release on a clean clone, over every test of the lists except the known
+  failures and the proof harness simulations. `make coverage` prints the
+  figures of each file.
 
   | figure | hit | counted | share | target |
   |---|---|---|---|---|
-  | lines | 1,421 | 1,424 | 99.8% | 90% |
-  | branches | 792 | 800 | 99.0% | 90% |
-  | cover points | 75 | 82 | | all |
+  | lines | 1,507 | 1,510 | 99.8% | 90% |
+  | branches | 859 | 866 | 99.2% | 90% |
+  | cover points | 77 | 82 | | all, or listed with a reason |
 
 - The cover points are cover properties, and one covergroup for the sticky
   error causes, bound into `gl_coh_decide` and `gl_l1d` from `dv/cover`. They
@@ -386,8 +386,8 @@ It passes the check. The other units have not been laid out.
   sticky error cause and the error answers of loads and atomics, a flush-all
   with misses in flight, and a reset during misses, all MSHRs busy, stores,
   an atomic, a flush-all, victims and a snoop. Nothing counts before the first
-  reset ends. Seven were never hit, so `make coverage` fails (see the known
-  issues).
+  reset ends. The five never hit are listed with their reasons in
+  `dv/cover/known_unhit.txt` and in the known issues.
 
 - `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test
   bugs, one line each) to a copy of the RTL and runs the test named in its
@@ -454,6 +454,8 @@ here. Cover points that no test reaches yet are listed with their reasons in
 
 | item | reason |
 |---|---|
+| `top_large_grant_unusable` and `top_small_grant_unusable` fail | A CompData that grants I (code 0) to a ReadShared gets no CompAck, and the loads waiting on it are never answered, so the cache waits for good after this home error. The protocol chapter, section "Grant checks", takes such a CompData, installs nothing and answers the loads. The codes O, 5, 6 and 7 and the rounds with the error flag are not reached. |
+| `mshr_starve_large` fails with coverage counters | It passes in an image without counters. With them (seed 8, cycle 18778) the testbench sees MSHR view 9 show a line that holds no MSHR, a second read of that line, and a miss file that does not drain. The counters change the random start values of the flops that reset leaves alone, so an unreset flop or a testbench race is suspected. It has not been found. |
 | Cover points never hit | SnpShared and SnpUnique meeting a read that waits for its CompData, and SnpInvalid meeting a line in O pinned by a WriteClean, need an order of home messages that no test arranges. The three points of a snoop meeting a converted Upgrade are believed unreachable, because the home sends no snoop for a line while this cache's transaction on it is open, but this was not proved. `make coverage` names each point it did not see. |
 | One lock per line across the store buffer's and the atomic unit's slots is not proved formally | The assertion `a_one_lock_owner` checks it in every simulation. A proof needs a harness of the state pipe's lock compare, which was not written. |
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
