@@ -128,9 +128,10 @@ synthesis, and `make pnr` the layout of single units (below). These need
 `FLOW_HOME`.
 
 In the last `.ci/run` of this release on a clean clone (8 cores, with other
-work on the machine), lint took 48 s, test about 11 minutes with its image
-builds, and formal 203 s. That run was stopped during the mutants, so the
-whole of `make ci` has not been timed. Before the start-up code of the
+work on the machine), lint took 41 s, test 532 s with its image builds,
+elab 27 s, coverage 7 s and formal 203 s. That run ended before its mutants
+finished, so the whole of `make ci` has not been timed, and the mutants'
+figures below come from an earlier run. Before the start-up code of the
 top-level images was compiled without optimization, one image build alone
 took over 15 minutes.
 
@@ -297,10 +298,10 @@ It passes the check. The other units have not been laid out.
 
 ## Verification
 
-- `make test` runs 268 tests: the common cells (6), the fabric port (23), the
-  MSHRs (18), the state pipe (54), the store buffer (19), simulations of the
-  formal harnesses (7), the top level (139, both builds) and two top-level
-  tests added for coverage. The top-level testbench has a core model with a
+- `make test` runs 305 tests: the common cells (6), the fabric port (23), the
+  MSHRs (20), the state pipe (60), the store buffer (25), simulations of the
+  formal harnesses (10) and the top level (161, both builds, two of them
+  added for coverage). The top-level testbench has a core model with a
   load queue, RETRY re-issue, kills, a TLB, a committed-store driver and an
   atomic driver, a home model with its directory and memory that follows the
   home's rules of the protocol chapter,
@@ -456,7 +457,7 @@ here. Cover points that no test reaches yet are listed with their reasons in
 |---|---|
 | `top_large_grant_unusable` and `top_small_grant_unusable` fail | A CompData that grants I (code 0) to a ReadShared gets no CompAck, and the loads waiting on it are never answered, so the cache waits for good after this home error. The protocol chapter, section "Grant checks", takes such a CompData, installs nothing and answers the loads. The codes O, 5, 6 and 7 and the rounds with the error flag are not reached. |
 | `mshr_starve_large` fails with coverage counters | It passes in an image without counters. With them (seed 8, cycle 18778) the testbench sees MSHR view 9 show a line that holds no MSHR, a second read of that line, and a miss file that does not drain. The counters change the random start values of the flops that reset leaves alone, so an unreset flop or a testbench race is suspected. It has not been found. |
-| Cover points never hit | SnpShared and SnpUnique meeting a read that waits for its CompData, and SnpInvalid meeting a line in O pinned by a WriteClean, need an order of home messages that no test arranges. The three points of a snoop meeting a converted Upgrade are believed unreachable, because the home sends no snoop for a line while this cache's transaction on it is open, but this was not proved. `make coverage` names each point it did not see. |
+| Five cover points are never hit | SnpShared and SnpUnique meeting a read that waits for its CompData need an order of home messages that no test arranges. The three points of a snoop meeting a converted Upgrade are believed unreachable, because the home sends no snoop for a line while this cache's transaction on it is open, but this was not proved. `make coverage` names each point it did not see. |
 | One lock per line across the store buffer's and the atomic unit's slots is not proved formally | The assertion `a_one_lock_owner` checks it in every simulation. A proof needs a harness of the state pipe's lock compare, which was not written. |
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model within its 300 s limit, and these parts would not fit. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
