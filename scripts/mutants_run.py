@@ -361,7 +361,7 @@ def main():
             if row["waiver"].startswith("equivalent"):
                 if prove_equivalent(source, args.work, row):
                     waived += 1
-                    print(f"survivor {row['id']} proved equivalent by eqy: {row['waiver']}")
+                    print(f"survivor {row['id']} proved equivalent: {row['waiver']}")
                 else:
                     failed += 1
                     problems.append(f"survivor {row['id']} is not proved equivalent, "
