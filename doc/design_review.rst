@@ -7,14 +7,14 @@ and the plan was changed to fix it. Findings R15 to R20 come from a second
 review of the plan, and R21 to R32 from the review of the install grant, the
 bounded line locks, the grant checks and the owed data bound (chapter "State
 pipe", sections "Install grant", "Line locks" and "Owed data", and chapter
-"Fabric protocol", section "Grant checks"). The last column names the test or model run that covers
-the case, and "not yet covered" means that none does yet. A model run covers a
-finding when the model checks its rule. Where a switch is named, the model
-with that rule switched off finds the failing case (see the chapters "Fabric
-protocol", section "Model findings", and "State pipe", section
-"Counterexamples"). Tests named ``top_*`` run in the top-level testbench
-in both builds, and names starting with ``coh_``, ``mshr_`` or ``fab_`` are
-unit tests.
+"Fabric protocol", section "Grant checks"). The last column names the tests
+and model runs that cover the case. ``make model`` covers a finding when its
+model checks the rule. Where a switch is named, the model with that rule
+switched off finds the failing case (see the chapters "Fabric protocol",
+section "Model findings", and "State pipe", section "Counterexamples"). Tests
+named ``top_*`` run in the top-level testbench in both builds, and names
+starting with ``coh_``, ``mshr_``, ``fab_`` or ``st_buf_`` are unit tests.
+None of the named tests is listed as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +35,7 @@ unit tests.
      - T1 locks the line when it grants a store, until the bank write has
        landed. Snoops, victim choice, CBOs and the flush walker skip a locked
        line.
-     - State pipe model run, switch ``LockLine``. Unit tests
+     - ``make model`` (state pipe model, switch ``LockLine``). Unit tests
        ``coh_lock_wait``, ``coh_store_snoop_race`` and
        ``coh_store_victim_lock``. ``top_*_store_meets_snpunique`` (the snoop
        from 4 cycles before to 15 cycles after the store) and
@@ -69,7 +69,8 @@ unit tests.
      - A snoop that meets a locked or held line moves to a snoop wait slot,
        and T0 keeps admitting other operations, so the SC can close the
        window.
-     - State pipe model run, switch ``HoldLine``. ``top_*_lr_sc_contend``, in
+     - ``make model`` (state pipe model, switch ``HoldLine``).
+       ``top_*_lr_sc_contend``, in
        which a peer runs its own LR/SC loop on the same lock and each loop must
        end within 5,000 cycles, and ``top_*_lr_sc_snoop`` (SC after a snoop,
        inside and after the window). Unit test ``coh_amo_sc_snoop`` (an SC
@@ -81,7 +82,7 @@ unit tests.
        exist.
      - high
      - CompAck for a Comp is sent only after the state pipe has written M.
-     - Protocol model run, switch ``AckAfterWrite``.
+     - ``make model`` (protocol model, switch ``AckAfterWrite``).
        ``top_*_comp_then_snoop_busy``.
    * - R6
      - The cache is reset with every MSHR busy while the home runs on. Old
@@ -126,8 +127,8 @@ unit tests.
      - high
      - WriteClean takes a victim buffer entry that pins its way until WbGo or
        WbStale. A snoop that takes the line first marks the entry stale.
-     - Protocol model run for the snoop that makes the entry stale, switch
-       ``StaleCleanPin``. ``top_*_cbo_clean_pin`` (CBO clean of M and O lines
+     - ``make model`` (protocol model, switch ``StaleCleanPin``) for the
+       snoop that makes the entry stale. ``top_*_cbo_clean_pin`` (CBO clean of M and O lines
        with WbGo held, then conflict misses to the set, a flush-all and a
        snoop before WbGo). Unit tests ``coh_amo_clean_pinned`` and
        ``coh_amo_clean_stale``.
@@ -159,7 +160,8 @@ unit tests.
      - T0 issues no read in a cycle in which T2 writes a row, and an
        operation in T1 on the set of the one in T2 returns to T0 and reads
        again.
-     - State pipe model run, switches ``RowStall`` and ``SameSetReturn``.
+     - ``make model`` (state pipe model, switches ``RowStall`` and
+       ``SameSetReturn``).
        Unit test ``coh_same_set``. ``top_*_same_set_stream``,
        ``top_*_same_set_snoop_flood`` and ``top_*_same_set_stores``.
    * - R13
@@ -187,7 +189,7 @@ unit tests.
      - high
      - REQ holds a read whose line matches a queued Evict until that Evict
        has been sent.
-     - Protocol model run, switch ``EvictFirst``.
+     - ``make model`` (protocol model, switch ``EvictFirst``).
        ``top_*_evict_then_read_same_line``, ``fab_evict_order_seed1``.
    * - R16
      - A line waiting for its Upgrade's Comp is chosen as a victim and
@@ -197,7 +199,7 @@ unit tests.
      - A line with an open Upgrade is never a victim, and neither a CBO nor
        the flush walker takes it, until Comp has been written or a snoop has
        removed the line.
-     - Protocol model run, switch ``UpgradePin``. Unit test
+     - ``make model`` (protocol model, switch ``UpgradePin``). Unit test
        ``coh_upgrade_not_victim``. ``top_*_upgrade_line_not_victim``, in
        which the home holds the Comp while misses fill every way of the set.
    * - R17
@@ -213,9 +215,10 @@ unit tests.
      - high
      - A way left in O while owing data still hits for loads. Only a way left
        in I is invalid.
-     - Protocol model run, whose check that every valid copy is the latest
-       includes a way owing data in O. Directed test
-       ``snoop_owes_data_in_o``.
+     - ``make model`` (protocol model), whose check that every valid copy is
+       the latest includes a way owing data in O. Unit test
+       ``coh_owed_data`` checks that a SnpShared leaves an owing way valid.
+       No test loads from such a way yet.
    * - R19
      - A snoop waits on an LR hold window, and since no lock opens while a
        snoop waits, every SC fails and the cores livelock.
@@ -223,8 +226,9 @@ unit tests.
      - An SC with a valid reservation takes its lock on the held line even
        while a snoop waits. This delays the snoop by the SC's lock, whose
        bound is given in the chapter "State pipe", section "Line locks".
-     - Protocol model run, switch ``ScPastSnoop``. Directed test
-       ``sc_with_snoop_waiting``.
+     - ``make model`` (protocol model, switch ``ScPastSnoop``).
+       ``top_*_lr_sc_snoop`` (an SC inside the hold window with a SnpUnique
+       waiting) and unit test ``coh_amo_sc_snoop``.
    * - R20
      - After a short reset of the cache alone, the acknowledge of the old
        link is still high and is taken for a new one, so traffic starts while
