@@ -587,7 +587,7 @@ effect before its response transfers.
 ======= ============== ====== =========================================
 Address Register       Access Use
 ======= ============== ====== =========================================
-0x00    ``ID``         RO     build constants
+0x00    ``ID``         RO     build constants, release number
 0x08    ``CONTROL``    RW     way predictor, LR hold window, interrupt
 0x10    ``FLUSH``      RW     flush-all start and busy
 0x18    ``STATUS``     RO     store buffer, flush, link
@@ -629,6 +629,18 @@ Address Register       Access Use
      - RO
      - 16 / 8
      - store buffer entries
+   * -
+     - ``VERSION_MINOR``
+     - 39:32
+     - RO
+     - 0
+     - minor release number
+   * -
+     - ``VERSION_MAJOR``
+     - 47:40
+     - RO
+     - 1
+     - major release number
    * - ``CONTROL``
      - ``WP_EN``
      - 0
@@ -724,8 +736,8 @@ Address Register       Access Use
      - 0
      - ``ADDR`` and ``CAUSE`` hold an error
 
-The ID value is ``0x10100210`` in the large build and ``0x08080108`` in the
-small build.
+The ID value of release 1.0 is ``0x0000_0100_1010_0210`` in the large build
+and ``0x0000_0100_0808_0108`` in the small build.
 
 Error recording
 ~~~~~~~~~~~~~~~

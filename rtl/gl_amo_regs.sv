@@ -71,8 +71,18 @@ module gl_amo_regs
   localparam int unsigned CauseLost = 2;
   localparam int unsigned CauseMisaligned = 3;
 
+  // RELEASE
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+
   localparam logic [RegW-1:0] IdValue = {
-    32'd0, 8'(Cfg.NumStBuf), 8'(Cfg.NumMshr), 8'(Cfg.NumLdPipes), 8'(Cfg.NumWays)
+    16'd0,
+    VersionMajor,
+    VersionMinor,
+    8'(Cfg.NumStBuf),
+    8'(Cfg.NumMshr),
+    8'(Cfg.NumLdPipes),
+    8'(Cfg.NumWays)
   };
 
   // STATE
