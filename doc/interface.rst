@@ -64,86 +64,159 @@ fabric links have no stop. They use credits instead (see `Fabric port`_).
 Ports
 -----
 
-Packed arrays are indexed by pipe, so element ``p`` of ``ld_req_i`` belongs to
-pipe ``p``. In the small build every per-pipe port is one element wide.
+An integrator instantiates one of the build tops, ``gl_l1d_large`` or
+``gl_l1d_small``. They have no parameters and connect every port by name to
+``gl_l1d`` with ``GlCfgLarge`` or ``GlCfgSmall``. ``gl_l1d`` also takes the
+request and response types as type parameters. Their defaults are the
+``gl_pkg`` types below, and only those are supported.
+
+In the table, P is the number of load pipes (2 in the large build, 1 in the
+small build). A per-pipe port is a packed array ``[P-1:0]``, and element ``p``
+belongs to pipe ``p``. A width written as P x 38 is an array of P structs of
+38 bits.
 
 .. list-table:: Core ports
    :header-rows: 1
-   :widths: 20 6 22 30 22
+   :widths: 24 6 10 60
 
-   * - Channel
+   * - Port
      - Dir
-     - Valid
-     - Payload
-     - Stop
-   * - load request, per pipe
+     - Width
+     - Meaning
+   * - ``clk_i``
      - in
-     - ``ld_req_valid_i``
-     - ``ld_req_i`` (``gl_ld_req_t``)
-     - ``ld_req_stop_o``
-   * - load PA, per pipe
+     - 1
+     - clock
+   * - ``rst_ni``
      - in
-     - ``ld_pa_valid_i``
-     - ``ld_pa_i`` (``gl_ld_pa_t``)
-     - ``ld_pa_stop_o``
-   * - load response, per pipe
+     - 1
+     - asynchronous reset, active low (see `Reset`_)
+   * - ``ld_req_valid_i``
+     - in
+     - P
+     - load request valid, per pipe
+   * - ``ld_req_i``
+     - in
+     - P x 38
+     - load request (``gl_ld_req_t``)
+   * - ``ld_req_stop_o``
      - out
-     - ``ld_rsp_valid_o``
-     - ``ld_rsp_o`` (``gl_ld_rsp_t``)
-     - ``ld_rsp_stop_i``
-   * - load kill
+     - P
+     - load request stop
+   * - ``ld_pa_valid_i``
      - in
-     - ``ld_kill_valid_i``
-     - ``ld_kill_i`` (``gl_ld_kill_t``)
-     - none
-   * - committed store
+     - P
+     - PA beat valid, per pipe
+   * - ``ld_pa_i``
      - in
-     - ``st_valid_i``
-     - ``st_i`` (``gl_st_req_t``)
-     - ``st_stop_o``
-   * - atomic request
-     - in
-     - ``amo_req_valid_i``
-     - ``amo_req_i`` (``gl_amo_req_t``)
-     - ``amo_req_stop_o``
-   * - atomic response
+     - P x 45
+     - PA beat or cancel (``gl_ld_pa_t``)
+   * - ``ld_pa_stop_o``
      - out
-     - ``amo_rsp_valid_o``
-     - ``amo_rsp_o`` (``gl_amo_rsp_t``)
-     - ``amo_rsp_stop_i``
-   * - register request
+     - P
+     - PA beat stop
+   * - ``ld_rsp_valid_o``
+     - out
+     - P
+     - load response valid, per pipe
+   * - ``ld_rsp_o``
+     - out
+     - P x 73
+     - load response (``gl_ld_rsp_t``)
+   * - ``ld_rsp_stop_i``
      - in
-     - ``reg_req_valid_i``
-     - ``reg_req_i`` (``gl_reg_req_t``)
-     - ``reg_req_stop_o``
-   * - register response
+     - P
+     - load response stop
+   * - ``ld_kill_valid_i``
+     - in
+     - 1
+     - kill valid, no stop (see `Kill`_)
+   * - ``ld_kill_i``
+     - in
+     - 8
+     - kill (``gl_ld_kill_t``), acts on every pipe
+   * - ``st_valid_i``
+     - in
+     - 1
+     - committed store valid
+   * - ``st_i``
+     - in
+     - 125
+     - committed store (``gl_st_req_t``)
+   * - ``st_stop_o``
      - out
-     - ``reg_rsp_valid_o``
-     - ``reg_rsp_o`` (``gl_reg_rsp_t``)
-     - ``reg_rsp_stop_i``
-   * - eviction notice
+     - 1
+     - committed store stop
+   * - ``amo_req_valid_i``
+     - in
+     - 1
+     - atomic or CBO request valid
+   * - ``amo_req_i``
+     - in
+     - 129
+     - atomic or CBO request (``gl_amo_req_t``)
+   * - ``amo_req_stop_o``
      - out
-     - ``evn_valid_o``
-     - ``evn_o`` (``gl_evn_t``)
-     - ``evn_stop_i``
+     - 1
+     - atomic request stop
+   * - ``amo_rsp_valid_o``
+     - out
+     - 1
+     - atomic response valid
+   * - ``amo_rsp_o``
+     - out
+     - 70
+     - atomic response (``gl_amo_rsp_t``)
+   * - ``amo_rsp_stop_i``
+     - in
+     - 1
+     - atomic response stop
+   * - ``reg_req_valid_i``
+     - in
+     - 1
+     - register request valid
+   * - ``reg_req_i``
+     - in
+     - 73
+     - register request (``gl_reg_req_t``)
+   * - ``reg_req_stop_o``
+     - out
+     - 1
+     - register request stop
+   * - ``reg_rsp_valid_o``
+     - out
+     - 1
+     - register response valid
+   * - ``reg_rsp_o``
+     - out
+     - 65
+     - register response (``gl_reg_rsp_t``)
+   * - ``reg_rsp_stop_i``
+     - in
+     - 1
+     - register response stop
+   * - ``evn_valid_o``
+     - out
+     - 1
+     - eviction notice valid
+   * - ``evn_o``
+     - out
+     - 53
+     - eviction notice (``gl_evn_t``)
+   * - ``evn_stop_i``
+     - in
+     - 1
+     - eviction notice stop
+   * - ``sb_empty_o``
+     - out
+     - 1
+     - the store buffer holds no store, a registered level
+   * - ``err_irq_o``
+     - out
+     - 1
+     - error interrupt, a registered level (see `Error recording`_)
 
-The remaining ports are single wires.
-
-================ === =============================================
-Port             Dir Use
-================ === =============================================
-``clk_i``        in  clock
-``rst_ni``       in  asynchronous reset, active low
-``sb_empty_o``   out the store buffer holds no store
-``err_irq_o``    out error interrupt, a level
-``link_req_o``   out link request (see `Link handshake`_)
-``link_ack_i``   in  link acknowledge
-================ === =============================================
-
-The six fabric links are listed under `Fabric port`_.
-
-The request and response types are type parameters of the top. Their
-defaults are the ``gl_pkg`` types below, and only those are supported.
+The fabric ports and the link handshake are listed under `Fabric port`_.
 
 Core types
 ----------
@@ -774,7 +847,8 @@ after that write's response returns ``BUSY`` as 1 until the flush has ended.
    once the port has room, and the port stops after it.
    The PA beats, the register channel and the kill input stay open.
 2. The walk starts when the store buffer, the load pipes, every MSHR, the
-   pending-miss queue and the fill buffer are empty.
+   pending-miss queue and the fill buffer are empty and the atomic unit is
+   idle.
 3. Every way of every set is written back if dirty (WriteBack) or evicted if
    clean (Evict), and left in I. Each line that leaves gets a notice with
    cause ``EvnMaint``.
@@ -816,52 +890,98 @@ The fabric port has six links in four channel classes. Every link has a
 receiver. There is no stop. The messages, their fields and the rules for
 answering them are in the chapter "Fabric protocol".
 
-.. list-table:: Fabric links
+.. list-table:: Fabric ports
    :header-rows: 1
-   :widths: 12 14 20 28 14 12
+   :widths: 24 6 10 60
 
-   * - Link
-     - Sender
-     - Valid
-     - Flit
-     - Credit
-     - Receive depth
-   * - REQ
-     - cache
-     - ``req_valid_o``
-     - ``req_flit_o`` (``gl_req_flit_t``)
-     - ``req_credit_i``
-     - the home's
-   * - SNP
-     - home
-     - ``snp_valid_i``
-     - ``snp_flit_i`` (``gl_snp_flit_t``)
-     - ``snp_credit_o``
-     - 4
-   * - RSP out
-     - cache
-     - ``rsp_out_valid_o``
-     - ``rsp_out_flit_o`` (``gl_rsp_out_flit_t``)
-     - ``rsp_out_credit_i``
-     - the home's
-   * - RSP in
-     - home
-     - ``rsp_in_valid_i``
-     - ``rsp_in_flit_i`` (``gl_rsp_in_flit_t``)
-     - ``rsp_in_credit_o``
-     - 4
-   * - DAT out
-     - cache
-     - ``dat_out_valid_o``
-     - ``dat_out_flit_o`` (``gl_dat_out_flit_t``)
-     - ``dat_out_credit_i``
-     - the home's
-   * - DAT in
-     - home
-     - ``dat_in_valid_i``
-     - ``dat_in_flit_i`` (``gl_dat_in_flit_t``)
-     - ``dat_in_credit_o``
-     - 6
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``link_req_o``
+     - out
+     - 1
+     - link request (see `Link handshake`_)
+   * - ``link_ack_i``
+     - in
+     - 1
+     - link acknowledge
+   * - ``req_valid_o``
+     - out
+     - 1
+     - REQ flit valid
+   * - ``req_flit_o``
+     - out
+     - 59
+     - REQ flit (``gl_req_flit_t``)
+   * - ``req_credit_i``
+     - in
+     - 1
+     - REQ credit return from the home
+   * - ``snp_valid_i``
+     - in
+     - 1
+     - SNP flit valid
+   * - ``snp_flit_i``
+     - in
+     - 58
+     - SNP flit (``gl_snp_flit_t``)
+   * - ``snp_credit_o``
+     - out
+     - 1
+     - SNP credit return to the home
+   * - ``rsp_out_valid_o``
+     - out
+     - 1
+     - RSP out flit valid
+   * - ``rsp_out_flit_o``
+     - out
+     - 11
+     - RSP out flit (``gl_rsp_out_flit_t``)
+   * - ``rsp_out_credit_i``
+     - in
+     - 1
+     - RSP out credit return from the home
+   * - ``rsp_in_valid_i``
+     - in
+     - 1
+     - RSP in flit valid
+   * - ``rsp_in_flit_i``
+     - in
+     - 7
+     - RSP in flit (``gl_rsp_in_flit_t``)
+   * - ``rsp_in_credit_o``
+     - out
+     - 1
+     - RSP in credit return to the home
+   * - ``dat_out_valid_o``
+     - out
+     - 1
+     - DAT out flit valid
+   * - ``dat_out_flit_o``
+     - out
+     - 264
+     - DAT out flit (``gl_dat_out_flit_t``)
+   * - ``dat_out_credit_i``
+     - in
+     - 1
+     - DAT out credit return from the home
+   * - ``dat_in_valid_i``
+     - in
+     - 1
+     - DAT in flit valid
+   * - ``dat_in_flit_i``
+     - in
+     - 266
+     - DAT in flit (``gl_dat_in_flit_t``)
+   * - ``dat_in_credit_o``
+     - out
+     - 1
+     - DAT in credit return to the home
+
+The cache receives SNP, RSP in and DAT in into buffers of 4, 4 and 6 flits,
+and returns that many credits when the link comes up. The depths of REQ, RSP
+out and DAT out are the home's.
 
 Credits
 ~~~~~~~
@@ -1027,15 +1147,17 @@ without an error. The home drops ``link_ack_i`` only after the cache has
 dropped its request, and only once it has ended every open transaction of
 this cache, removed it as a holder, discarded its flits and cleared its
 credits. Should ``link_ack_i`` fall while the link is up, the cache drops its
-request, clears its credit counts and starts again at step 2. Transactions
-open in the cache at that moment are not recovered.
+request, clears its credit counts and starts again at step 2. What it keeps
+is given under `Reset of the home`_.
 
 Reset
 -----
 
 ``rst_ni`` is asserted asynchronously and released in step with ``clk_i``. It
-may be held for any number of cycles, at least one edge. The block has one
-clock domain, so this reset is the reset of the whole cache.
+may be held for any number of cycles, at least one edge. The cache has one
+clock and one reset, and ``rst_ni`` resets the core side and the fabric side
+together. Neither side can be reset alone. A reset of the home reaches the
+cache only through ``link_ack_i`` (see `Reset of the home`_).
 
 Reset does the following:
 
@@ -1054,6 +1176,25 @@ high, every ``valid`` output and every credit output is low, and inbound
 flits are dropped. In the first cycle with ``rst_ni`` high every stop output
 is low and a request is accepted. A load that misses then waits for the link,
 so the response follows the handshake and the first fill.
+
+During reset ``link_req_o`` and ``err_irq_o`` are low and ``sb_empty_o`` is
+high.
+
+Reset of the home
+~~~~~~~~~~~~~~~~~
+
+When ``link_ack_i`` falls while the link is up, the cache drops
+``link_req_o``, clears its credit counts and starts a new handshake (see
+`Link handshake`_). Nothing else in the cache is reset. The lines keep their
+states, and the MSHRs, the victim and store buffers and the flits waiting to
+be sent are kept. Those flits go out once the new link is up. A transaction
+that the home ended is not recovered, so a load, store or atomic that waits
+on it gets no response.
+
+A home that loses its directory state must therefore reset the cache too, by
+asserting ``rst_ni`` no later than it drops ``link_ack_i``. The home's own
+teardown after a reset of the cache alone is described under `Link
+handshake`_.
 
 Where requests meet
 -------------------
@@ -1085,6 +1226,11 @@ reference model must accept both.
    * - Two misses on one line, in one pipe or two
      - One MSHR and one read. The later miss joins as a target. When both
        pipes miss in one cycle, pipe 1 joins pipe 0's entry.
+   * - Loads of two pipes on one bank in one cycle
+     - One read is granted and the other is delayed by at least a cycle.
+       Round robin decides between the pipes, and a read refused 3 times in
+       a row goes first (chapter "State pipe", section "Bank ranks"). Both
+       return correct data, and there is no order between ports.
    * - Miss and a queued miss to one line
      - The later access joins the queued entry, or gets RETRY when its targets
        are full. The line is never fetched twice.
@@ -1099,16 +1245,51 @@ reference model must accept both.
    * - Atomic and a load to its line
      - A load whose request transfers after the atomic's response sees its
        result. Before that the order is free.
+   * - Atomic and a snoop on its line
+     - A snoop that reaches the state pipe after the atomic's grant waits for
+       the atomic's write and sees it. A snoop that comes first takes the
+       line, and the atomic asks for it again with ReadUnique or Upgrade.
+   * - CBO and committed stores to its line
+     - Stores that transferred before the CBO are performed before it, so a
+       CBO clean or flush writes their bytes back. Stores that transfer after
+       the CBO's request are performed after its response, and one whose line
+       the CBO removed fetches it again.
+   * - CBO and a load to its line
+     - A CBO does not change the data, so a load returns the same value
+       before and after it. A response with data read before the line left
+       transfers before the line's ``EvnMaint`` notice.
+   * - CBO and a snoop on its line
+     - The one that reaches the state pipe first acts first. A CBO that finds
+       the line gone sends nothing. A snoop that meets the CBO's WriteClean
+       is handled as in the chapter "Fabric protocol", section "Races".
    * - LR, snoop, SC on one line
      - A snoop inside the hold window waits, and an SC that arrives in the
        window succeeds. A snoop after the window (or with ``LR_HOLD`` 0)
        clears the reservation and the SC fails.
    * - Flush-all and snoops
      - Snoops are served throughout the flush.
-   * - Flush-all and misses or stores in flight
-     - They complete first. The walk starts only when the store buffer, the
-       pipes, the MSHRs, the pending-miss queue and the fill buffer are empty,
-       and every line is I when ``BUSY`` clears.
+   * - Flush-all and misses, stores or an atomic in flight
+     - They complete first, because the walk waits for them (step 2 of
+       `Flush-all`_). Every line is I when ``BUSY`` clears.
+   * - Flush-all and requests that arrive during it
+     - Load requests, stores and atomics that have not transferred when
+       their channels stop (step 1 of `Flush-all`_) wait until ``BUSY``
+       clears. PA beats, kills and register requests are taken throughout. A
+       write of 1 to ``FLUSH.START`` while ``BUSY`` is 1 is ignored.
+   * - Register writes and traffic
+     - Outside reset the register channel is stopped only by its own
+       responses. A write to ``CONTROL`` takes effect before its response
+       transfers. ``WP_EN`` is read by every load in its first stage, so a
+       load in flight during the write may use either value, which changes
+       only its latency.
+       ``LR_HOLD`` is read when an LR sets the reservation, so an open hold
+       window keeps its length.
+   * - Snoop and a read of its line in an MSHR
+     - The snoop belongs to an earlier transaction on the line, because the
+       home sends no snoop to a cache whose own transaction on that line is
+       open. It is answered from where the line is now, which is I when no
+       way, fill buffer or victim buffer line holds it. The read is not
+       changed.
    * - CBO and a pending WriteClean of its line
      - The CBO waits until WbGo or WbStale has ended the WriteClean.
    * - Read and a queued Evict of its own line
