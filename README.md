@@ -444,6 +444,41 @@ over its loops.
 - Snoops use their own receive buffer, the shadow tag copy and an RSP slot, so
   neither REQ nor DAT credits are in their loop.
 
+## Release 1.0
+
+Release 1.0 contains both builds of the table above, `gl_l1d_large` and
+`gl_l1d_small`, and no others. Its `ID` register reads 1 in `VERSION_MAJOR`
+and 0 in `VERSION_MINOR`, above the build constants (chapter "Interface",
+section "Registers"), and `sw/gl_l1d_regs.h` gives the same fields.
+
+The release has the features of the requirements:
+
+- The load pipes, with bank select, the micro-tag way predictor, mispredict
+  replay, store-to-load forwarding and the kill of squashed loads.
+- The coalescing store buffer, which commits in program order per line and
+  asks for write permission.
+- The tag and state arrays with their duplicate snoop tag copy and tree
+  pseudo-LRU.
+- The MSHRs with up to 8 targets each, the pending-miss queue, the fill
+  buffer, and fills that answer the critical beat first.
+- The state pipe with the stable and transient MOESI states, snoops against
+  the MSHRs and the victim buffer, the conversion of an Upgrade to a read for
+  a unique copy, and eviction notices to the core's load queue.
+- The fabric port with its six credit links, the link handshake and a snoop
+  path that never waits behind requests.
+- LR and SC with the hold window, the AMOs, CBO clean, flush and inval,
+  flush-all, and the registers of the interface chapter.
+
+We verify the release with `make ci`, which runs `lint`, `test`, `elab`,
+`coverage`, `formal` and `mutants` as described under Build and test. The
+figures of each target are given under Measured results and Verification,
+next to the target or test that printed them. `make model`, `make synth` and
+`make pnr` run outside CI, and what they have covered is given under
+Verification and Synthesis and layout.
+
+The tests that fail, the targets that are missed or not measured, and the
+parts not yet run are listed under Known issues.
+
 ## Known issues
 
 Every test of `make test` passes except those listed in
