@@ -1266,6 +1266,10 @@ reference model must accept both.
      - A snoop inside the hold window waits, and an SC that arrives in the
        window succeeds. A snoop after the window (or with ``LR_HOLD`` 0)
        clears the reservation and the SC fails.
+   * - LR hold window and a committed store to its line
+     - The store is performed once the window has closed, and the
+       reservation stays set. An SC that follows the store waits for it, so
+       it arrives after the window, and a snoop in between makes it fail.
    * - Flush-all and snoops
      - Snoops are served throughout the flush.
    * - Flush-all and misses, stores or an atomic in flight
