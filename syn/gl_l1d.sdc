@@ -19,11 +19,13 @@ foreach port $kill_output {
 }
 
 # The logic outside a port takes up to 30% of the cycle. For hold, an input
-# is assumed to come straight from a flop, so its earliest arrival is just
-# under the fastest clock-to-output delay at the fast corner (about 34 ps), and
-# an output must stay stable for the receiving flop's hold time (under 10 ps).
+# is assumed to come straight from a flop of a neighbouring unit on the same
+# clock tree. Its clock arrives no earlier than the earliest flop of a unit's
+# own tree at the fast corner (66 ps in the layout of gl_amo), and its
+# clock-to-output delay adds about 34 ps. An output must stay stable for the
+# receiving flop's hold time (under 10 ps).
 set port_max_delay [expr {0.30 * $clock_period}]
-set input_min_delay 30
+set input_min_delay 100
 set output_min_delay -10
 
 set_input_delay -max $port_max_delay -clock clk $data_inputs

@@ -188,8 +188,8 @@ maximum and a minimum delay:
 
 | ports | input max | input min | output max | output min |
 |---|---|---|---|---|
-| core and fabric ports | 30% of the cycle (781 ps) | 30 ps | 30% of the cycle | -10 ps |
-| `ld_kill_valid_i`, `ld_kill_i` and `ld_rsp_valid_o` | a third of the cycle (868 ps) | 30 ps | a third of the cycle | -10 ps |
+| core and fabric ports | 30% of the cycle (781 ps) | 100 ps | 30% of the cycle | -10 ps |
+| `ld_kill_valid_i`, `ld_kill_i` and `ld_rsp_valid_o` | a third of the cycle (868 ps) | 100 ps | a third of the cycle | -10 ps |
 
 The kill lowers `ld_rsp_valid_o` in its own cycle, so that path crosses the
 core, the cache and the core again, and each gets a third of the cycle. The
