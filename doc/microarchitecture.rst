@@ -285,9 +285,15 @@ Coalescing
 ~~~~~~~~~~
 
 * A store merges into the open entry of its line. An entry is open from its
-  allocation until the cycle its StGrant arrives, so a line has at most one
-  open entry. A store that arrives in the grant cycle, or in the cycle its
-  entry is dropped, takes a new entry instead.
+  allocation until the cycle in which it takes its StGrant, so a line has at
+  most one open entry. A store that arrives in that cycle, or in the cycle
+  its entry is dropped, takes a new entry instead.
+* The state pipe's results (``res_i``) and the MSHR wakes (``wake_i``,
+  ``wake_err_i``) are registered as they arrive, and an entry takes them in
+  the next cycle. A store in the cycle the StGrant arrives still merges and
+  is written under the grant's lock. The StWait or StRetry of a permission
+  miss comes late in its cycle from the MSHR allocation, and the register
+  keeps that path out of the entry masks.
 * A store with no open entry takes the lowest free entry. ``st_stop_o`` is
   high while no entry is free, while ``hold_i`` is high and during reset. It
   does not look at the store's line, so a store that could merge still waits
@@ -307,20 +313,21 @@ matrix is loaded into the op register, which holds it until it transfers.
 Lines therefore drain in any order, and the entries of one line oldest first.
 
 Each op reserves one of the two lock slots from the cycle it is loaded until
-its result, and keeps it through the write when the result is StGrant. An op
-is loaded only while fewer than two slots are reserved or locked, and while
-any entry waits on an MSHR only while none is, so one slot stays for the
-install grant of that entry. ``inst_room_o`` is high while fewer than two
-slots are reserved or locked, and the state pipe then may grant a waiting
-entry from the install of its miss, which takes a slot from the cycle after
-the result. A grant always finds a free slot this way, and at most two ops
-are outstanding.
+its entry takes the result, and keeps it through the write when the result
+is StGrant. An op is loaded only while fewer than two slots are reserved or
+locked, and while any entry waits on an MSHR only while none is, so one slot
+stays for the install grant of that entry. A registered StWait counts as
+waiting. ``inst_room_o`` is high while fewer than two slots are reserved or
+locked, and the state pipe then may grant a waiting entry from the install
+of its miss, which takes a slot from the cycle after the result. A grant
+always finds a free slot this way, and at most two ops are outstanding.
 
 ============ ==============================================================
 Result       What the entry does
 ============ ==============================================================
-``StGrant``  Closes, takes a lock slot from the next cycle and queues for
-             the read-modify-write.
+``StGrant``  Closes when it takes the result, shows its lock from then on,
+             and queues for the read-modify-write in its slot from the
+             next cycle.
 ``StWait``   Waits for an StGrant with ``install`` set, which it takes as
              above, or for its ``wake_i`` pulse and then asks again.
              ``wake_err_i`` drops it and pulses ``err_lost_o`` with its line.
@@ -334,15 +341,19 @@ The lock slots are served in grant order, and only the oldest uses the bank
 port. It first reads the words whose mask is partial (some but not all 8
 bytes), then writes every word with any mask byte, both at row
 ``{set, way}`` through the line-wide store port. A word with a full mask is
-not read, so an entry with only full words writes in the first cycle after
-its grant.
+not read, so an entry with only full words writes two cycles after its
+StGrant result.
 
 The store port outranks every other requester at the banks, so the read and
 the write are granted in the first cycle they ask for. The write follows in
 the cycle after the read grant and merges the read data straight from the
 banks, so no copy of it is kept. The lock output is shown from the cycle
-after the StGrant result and drops in the cycle after the write is granted. How long that takes is given
-in the chapter "State pipe", section "Line locks". The entry still answers
+after the StGrant result and drops in the cycle after the write is granted.
+In its first cycle it comes from the registered result, since the slot is
+not filled yet. Every result writes its line, way and entry into the slot
+that the next grant takes, so ``lock_line_o`` and ``lock_way_o`` are driven
+by flops in that cycle as well. How long a lock lasts is given in the
+chapter "State pipe", section "Line locks". The entry still answers
 lookups for two more cycles and is free in the third.
 
 Forwarding

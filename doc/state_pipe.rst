@@ -491,8 +491,8 @@ A store buffer entry asks only when no older entry of its line is present, a
 line has at most one open entry, and the atomic unit sends nothing while the
 store buffer holds an entry. The waiting entry is therefore the oldest and
 only entry of its line, and no other entry of the line has to be dealt with.
-Stores to the line that arrive in the grant cycle take a new entry, as after
-any StGrant.
+Stores to the line that arrive after the grant result take a new entry, as
+after any StGrant.
 
 T1 of the pass decides from the state that it reads, which for a second pass
 is the fill buffer line's state (``fb_state_i``) and not the CompData's grant.
@@ -739,7 +739,7 @@ A locked access holds its bank for exactly one cycle and never asks twice.
 Two stores with partial words, granted in consecutive cycles, take the store
 port for 4 cycles in a row. No run is longer, because a third op is loaded
 only when the first store's slot frees, and its first access comes at least
-four cycles after that. An atomic takes its bank in two single cycles with
+five cycles after that. An atomic takes its bank in two single cycles with
 two free cycles between them. An S1 read or a line port operation that loses
 to a locked access asks again in the next cycle. A replay read that loses to
 it is asked again two cycles later.
@@ -814,6 +814,11 @@ cycle. The result leaves T2 in t+1, the lock is shown on ``lock_valid_i``
 from t+2, and it drops in the cycle after the write grant. An LR writes
 nothing, and its lock ends with its read grant.
 
+The store buffer registers the result before it acts on it, because the
+StWait or StRetry of a permission miss is decided by the MSHR allocation late
+in t+1. A granted store therefore shows its lock from that register in t+2
+and asks for its bank from t+3.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 15 15
@@ -823,18 +828,18 @@ nothing, and its lock ends with its read grant.
      - Lock, cycles
      - Shown, cycles
    * - store with full words only
-     - write in t+2
-     - 3
-     - 1
-   * - store with a partial word
-     - read in t+2, write in t+3
+     - write in t+3
      - 4
      - 2
-   * - store with a partial word, granted in the cycle after a store with
-       a partial word
-     - waits in t+2, read in t+3, write in t+4
+   * - store with a partial word
+     - read in t+3, write in t+4
      - 5
      - 3
+   * - store with a partial word, granted in the cycle after a store with
+       a partial word
+     - waits in t+3, read in t+4, write in t+5
+     - 6
+     - 4
    * - AMO, or SC of a W
      - read in t+2, word registered in t+3, add and compare in t+4, write
        in t+5
@@ -849,10 +854,10 @@ nothing, and its lock ends with its read grant.
      - 3
      - 1
 
-The bound is 5 cycles for a store (3 shown) and 6 for an atomic (4 shown).
+The bound is 6 cycles for a store and for an atomic (4 shown).
 Only the oldest of the store buffer's two lock slots uses the bank port, so a
 store waits for the older slot's accesses. The older store was granted in
-t-1 at the latest and has its write in t+2 at the latest, so the wait is one
+t-1 at the latest and has its write in t+3 at the latest, so the wait is one
 cycle at most. No other locked access competes, no read is refused, and
 fills, victim, snoop and WbGo reads and loads all rank below. The store
 buffer's lock slots and the atomic unit's lock assert their shown bounds.
@@ -879,8 +884,8 @@ after it arrives.
 * Lock. The owner is granted in T1 in t, and the snoop arrives in t-1. In
   t+1 it is in T1 behind the owner's T2, on the same set, and goes back to
   T0. In t+3 it reaches T1 again, sees the lock and moves to a slot. It is
-  woken in the cycle after the write grant, at t+6 for an atomic, and is
-  answered 4 cycles later, in t+10. That is 11 cycles, 10 for a store.
+  woken in the cycle after the write grant, at t+6 for a store or an
+  atomic, and is answered 4 cycles later, in t+10. That is 11 cycles.
 * Hold window and SC. The LR is granted in T1 in t, the snoop arrives in
   t-1, goes back to T0 as above and waits from t+3. The window shows
   ``LR_HOLD`` cycles (H) from t+2, and an SC admitted to T0 in its last
@@ -1027,8 +1032,8 @@ grant check).
 ``make model`` runs the model as two copies, because the whole model runs
 past five minutes on a busy shared machine. One copy has the store buffer only
 (``Atomics`` false, and the three cover points of LR and SC removed), the
-other has the atomic source only (``Stores`` false) and a lock of 4 cycles
-(``LockCycles``). The two sources never
+other has the atomic source only (``Stores`` false). Both show a lock for 4
+cycles (``LockCycles``). The two sources never
 have a request open at once in the model anyway, so the split loses only the
 sequences in which a store follows an LR and SC, or the other way round, on
 state that the other source left. ``make model-state-pipe-full`` runs the
@@ -1077,12 +1082,11 @@ It leaves out the following, to stay near five minutes.
 * Events in the same cycle. At most one home or requester event happens
   between two clocks, which still allows every order of events.
 * Early landing. A locked write lands at the latest cycle (``EarlyLanding``).
-* Long locks outside the atomic copy. The model file shows a lock for at
-  most 3 cycles (``LockCycles``), which covers every store under "Line
-  locks" above. The atomic copy of ``make model`` sets it to 4, the lock of
-  an AMO or a W-sized SC, and the check that a snoop waits for at most the
-  hold window and one lock follows the parameter. The whole model in
-  ``make model-state-pipe-full`` runs at 3.
+* Long locks outside ``make model``. The model file shows a lock for at
+  most 3 cycles (``LockCycles``). Both copies of ``make model`` set it to 4,
+  the longest lock shown under "Line locks" above, and the check that a
+  snoop waits for at most the hold window and one lock follows the
+  parameter. The whole model in ``make model-state-pipe-full`` runs at 3.
 * Other requesters of the banks. The bank queue is granted in every cycle in
   which no locked write lands.
 * Progress beyond the snoop bound. The liveness form (a quiet state is
