@@ -260,10 +260,15 @@ module gl_formal_st_buf
   localparam logic [2:0] EntGranted = 3'd5;
   localparam int unsigned SlotW = $clog2(NumStLocks);
 
+  logic [NumStLocks-1:0] slot_valid;
+  logic [IdxW-1:0] pend_index;  // entry of the result the unit has registered
   logic order_bad;
   logic wait_bad;
   logic pipe_bad;
   logic slot_bad;
+
+  assign slot_valid = u_st_buf.u_rmw.slot_valid_q;
+  assign pend_index = u_st_buf.res_entry_q[IdxW-1:0];
 
   always_comb begin
     logic [NumSt-1:0] asked_state;
@@ -299,23 +304,33 @@ module gl_formal_st_buf
       end
       if (asked_q[i] && !asked_state[i]) pipe_bad = 1'b1;
       if (asked_q[i] && u_st_buf.op_valid_q && op_index == IdxW'(i)) pipe_bad = 1'b1;
-      if (waiting_q[i] != (3'(u_st_buf.state_q[i]) == EntWaiting)) pipe_bad = 1'b1;
-      if (asked_state[i] && !asked_q[i] && !(u_st_buf.op_valid_q && op_index == IdxW'(i)))
+      if (waiting_q[i] != (3'(u_st_buf.state_d[i]) == EntWaiting)) pipe_bad = 1'b1;
+      if (asked_state[i] && !asked_q[i] && !(u_st_buf.op_valid_q && op_index == IdxW'(i))
+          && !(u_st_buf.res_valid_q && pend_index == IdxW'(i)))
         pipe_bad = 1'b1;
     end
     if (u_st_buf.op_valid_q && !asked_state[op_index]) pipe_bad = 1'b1;
+    if (u_st_buf.res_valid_q) begin
+      if (!asked_state[pend_index] || asked_q[pend_index]) pipe_bad = 1'b1;
+      if (u_st_buf.op_valid_q && op_index == pend_index) pipe_bad = 1'b1;
+      if (32'(u_st_buf.res_entry_q) >= NumSt || u_st_buf.res_install_q) pipe_bad = 1'b1;
+      if (slot_valid[u_st_buf.u_rmw.tail_q]) slot_bad = 1'b1;
+      if (u_st_buf.u_rmw.slot_entry_q[u_st_buf.u_rmw.tail_q] != u_st_buf.res_entry_q)
+        slot_bad = 1'b1;
+      if (lock_line[u_st_buf.u_rmw.tail_q] != line[pend_index]) slot_bad = 1'b1;
+    end
     if (32'(op.entry) >= NumSt) pipe_bad = 1'b1;
     if (32'(u_st_buf.inflight_q) != asked_count) pipe_bad = 1'b1;
     for (int unsigned s = 0; s < NumStLocks; s++) begin
       logic [IdxW-1:0] owner;
       owner = u_st_buf.u_rmw.slot_entry_q[s][IdxW-1:0];
-      slot_count += 32'(lock_valid[s]);
-      if (lock_valid[s]) begin
+      slot_count += 32'(slot_valid[s]);
+      if (slot_valid[s]) begin
         if (32'(u_st_buf.u_rmw.slot_entry_q[s]) >= NumSt) slot_bad = 1'b1;
         if (3'(u_st_buf.state_q[owner]) != EntGranted) slot_bad = 1'b1;
         if (lock_line[s] != line[owner]) slot_bad = 1'b1;
         for (int unsigned t = s + 1; t < NumStLocks; t++) begin
-          if (lock_valid[t] && u_st_buf.u_rmw.slot_entry_q[t] == u_st_buf.u_rmw.slot_entry_q[s])
+          if (slot_valid[t] && u_st_buf.u_rmw.slot_entry_q[t] == u_st_buf.u_rmw.slot_entry_q[s])
             slot_bad = 1'b1;
         end
       end
@@ -324,14 +339,14 @@ module gl_formal_st_buf
       logic held;
       held = 1'b0;
       for (int unsigned s = 0; s < NumStLocks; s++) begin
-        if (lock_valid[s] && u_st_buf.u_rmw.slot_entry_q[s][IdxW-1:0] == IdxW'(i)) held = 1'b1;
+        if (slot_valid[s] && u_st_buf.u_rmw.slot_entry_q[s][IdxW-1:0] == IdxW'(i)) held = 1'b1;
       end
       if ((3'(u_st_buf.state_q[i]) == EntGranted) != held) slot_bad = 1'b1;
     end
     if (asked_count + slot_count > NumStLocks) slot_bad = 1'b1;
     if (u_st_buf.u_rmw.head_q == u_st_buf.u_rmw.tail_q) begin
       if (slot_count != 0 && slot_count != NumStLocks) slot_bad = 1'b1;
-    end else if (!lock_valid[u_st_buf.u_rmw.head_q] || lock_valid[u_st_buf.u_rmw.tail_q]) begin
+    end else if (!slot_valid[u_st_buf.u_rmw.head_q] || slot_valid[u_st_buf.u_rmw.tail_q]) begin
       slot_bad = 1'b1;
     end
   end

@@ -59,6 +59,7 @@ module gl_st_buf
   localparam logic [CountW-1:0] RetryWait = 2'd3;  // cycles of back-off after StRetry, minus one
   localparam logic [CountW-1:0] LandedHold = 2'd1;  // lookup cycles after the write, minus one
   localparam int unsigned LockCountW = $clog2(NumStLocks + 1);
+  localparam int unsigned ReserveW = LockCountW + 1;
   localparam int unsigned IdxW = $clog2(NumSt);
 
   typedef enum logic [2:0] {
@@ -98,22 +99,53 @@ module gl_st_buf
   assign full = present == '1;
 
   // RESULTS AND WAKES
-  logic [NumSt-1:0] res_hit;
-  logic [NumSt-1:0] closing;  // granted or dropped this cycle, takes no more stores
-  logic [NumSt-1:0] dropping;
-  logic [NumSt-1:0] freeing;
-  logic             grant;
-  logic             op_res;  // result of an op, not an install grant
+  // The result and the wakes are registered before any entry acts on them.
+  // A permission miss gets its StWait or StRetry from the MSHR allocation
+  // late in the T2 cycle, and that path must not reach the entry masks.
+  logic                         res_valid_q;
+  gl_st_res_kind_e              res_kind_q;
+  logic            [StBufW-1:0] res_entry_q;
+  logic                         res_install_q;
+  logic            [ NumSt-1:0] wake_q;
+  logic            [ NumSt-1:0] wake_err_q;
+  logic            [ NumSt-1:0] res_hit;
+  logic            [ NumSt-1:0] closing;  // granted or dropped this cycle, takes no more stores
+  logic            [ NumSt-1:0] dropping;
+  logic            [ NumSt-1:0] freeing;
+  logic                         grant;
+  logic                         op_res;  // result of an op, not an install grant
+  logic                         install_pending;
 
-  assign grant  = res_valid_i && res_i.kind == StGrant;
-  assign op_res = res_valid_i && !res_i.install;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q   <= 1'b0;
+      res_kind_q    <= StGrant;
+      res_entry_q   <= '0;
+      res_install_q <= 1'b0;
+      wake_q        <= '0;
+      wake_err_q    <= '0;
+    end else begin
+      res_valid_q <= res_valid_i;
+      if (res_valid_i) begin
+        res_kind_q    <= res_i.kind;
+        res_entry_q   <= res_i.entry;
+        res_install_q <= res_i.install;
+      end
+      wake_q     <= wake_i;
+      wake_err_q <= wake_err_i;
+    end
+  end
+
+  assign grant           = res_valid_q && res_kind_q == StGrant;
+  assign op_res          = res_valid_q && !res_install_q;
+  assign install_pending = res_valid_q && res_install_q;
 
   always_comb begin
     for (int unsigned i = 0; i < NumSt; i++) begin
-      res_hit[i] = res_valid_i && res_i.entry == StBufW'(i);
-      dropping[i] = wake_err_i[i] &&
-          (state_q[i] == EntWaiting || (res_hit[i] && res_i.kind == StWait));
-      closing[i] = (res_hit[i] && res_i.kind == StGrant) || dropping[i];
+      res_hit[i] = res_valid_q && res_entry_q == StBufW'(i);
+      dropping[i] = wake_err_q[i] &&
+          (state_q[i] == EntWaiting || (res_hit[i] && res_kind_q == StWait));
+      closing[i] = (res_hit[i] && res_kind_q == StGrant) || dropping[i];
       freeing[i] = dropping[i] || (state_q[i] == EntLanded && count_q[i] == '0);
     end
   end
@@ -172,6 +204,7 @@ module gl_st_buf
   logic                       op_load;
   logic      [LockCountW-1:0] inflight_q;
   logic      [LockCountW-1:0] locks_used;
+  logic      [  ReserveW-1:0] reserved;  // slots held by ops, locks and an install grant
   logic                       any_waiting;
   logic      [LockCountW-1:0] op_slots;
 
@@ -195,15 +228,19 @@ module gl_st_buf
 
   assign pick_index = pick_entry[IdxW-1:0];
 
+  // A registered StWait counts as waiting already, so the slot for its
+  // install grant is kept from the cycle the result is taken.
   always_comb begin
     any_waiting = 1'b0;
-    for (int unsigned i = 0; i < NumSt; i++) any_waiting |= state_q[i] == EntWaiting;
+    for (int unsigned i = 0; i < NumSt; i++) begin
+      any_waiting |= state_q[i] == EntWaiting || (res_hit[i] && res_kind_q == StWait);
+    end
   end
 
+  assign reserved = ReserveW'(inflight_q) + ReserveW'(locks_used) + ReserveW'(install_pending);
   assign op_slots = any_waiting ? LockCountW'(1) : LockCountW'(NumStLocks);
-  assign op_load = (!op_valid_q || !op_stop_i) && eligible != '0 &&
-      32'(inflight_q) + 32'(locks_used) < 32'(op_slots);
-  assign inst_room_o = 32'(inflight_q) + 32'(locks_used) < NumStLocks;
+  assign op_load = (!op_valid_q || !op_stop_i) && eligible != '0 && reserved < ReserveW'(op_slots);
+  assign inst_room_o = 32'(reserved) < NumStLocks;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,35 +265,38 @@ module gl_st_buf
   // READ-MODIFY-WRITE
   logic [StBufW-1:0] head_entry;
   logic              landed;
+  logic [  IdxW-1:0] arrive_index;
   logic [  IdxW-1:0] res_index;
   logic [  IdxW-1:0] head_index;
 
-  assign res_index  = res_i.entry[IdxW-1:0];
-  assign head_index = head_entry[IdxW-1:0];
+  assign arrive_index = res_i.entry[IdxW-1:0];
+  assign res_index    = res_entry_q[IdxW-1:0];
+  assign head_index   = head_entry[IdxW-1:0];
 
   gl_st_buf_rmw u_rmw (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .grant_i      (grant),
-    .grant_entry_i(res_i.entry),
-    .grant_way_i  (res_i.way),
-    .grant_line_i (line_q[res_index]),
-    .grant_mask_i (mask_q[res_index]),
-    .head_entry_o (head_entry),
-    .head_mask_i  (mask_q[head_index]),
-    .head_data_i  (data_q[head_index]),
-    .landed_o     (landed),
-    .locks_used_o (locks_used),
-    .lock_valid_o (lock_valid_o),
-    .lock_line_o  (lock_line_o),
-    .lock_way_o   (lock_way_o),
-    .bank_req_o   (bank_req_o),
-    .bank_write_o (bank_write_o),
-    .bank_row_o   (bank_row_o),
-    .bank_sel_o   (bank_sel_o),
-    .bank_wdata_o (bank_wdata_o),
-    .bank_gnt_i   (bank_gnt_i),
-    .bank_rdata_i (bank_rdata_i)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .res_valid_i (res_valid_i),
+    .res_entry_i (res_i.entry),
+    .res_way_i   (res_i.way),
+    .res_line_i  (line_q[arrive_index]),
+    .grant_i     (grant),
+    .grant_mask_i(mask_q[res_index]),
+    .head_entry_o(head_entry),
+    .head_mask_i (mask_q[head_index]),
+    .head_data_i (data_q[head_index]),
+    .landed_o    (landed),
+    .locks_used_o(locks_used),
+    .lock_valid_o(lock_valid_o),
+    .lock_line_o (lock_line_o),
+    .lock_way_o  (lock_way_o),
+    .bank_req_o  (bank_req_o),
+    .bank_write_o(bank_write_o),
+    .bank_row_o  (bank_row_o),
+    .bank_sel_o  (bank_sel_o),
+    .bank_wdata_o(bank_wdata_o),
+    .bank_gnt_i  (bank_gnt_i),
+    .bank_rdata_i(bank_rdata_i)
   );
 
   // ENTRY STATE
@@ -274,11 +314,11 @@ module gl_st_buf
         end
         EntAsked: begin
           if (res_hit[i]) begin
-            case (res_i.kind)
+            case (res_kind_q)
               StGrant: state_d[i] = EntGranted;
               StWait: begin
                 if (dropping[i]) state_d[i] = EntFree;
-                else if (wake_i[i]) state_d[i] = EntReady;
+                else if (wake_q[i]) state_d[i] = EntReady;
                 else state_d[i] = EntWaiting;
               end
               default: begin
@@ -290,8 +330,8 @@ module gl_st_buf
         end
         EntWaiting: begin
           if (dropping[i]) state_d[i] = EntFree;
-          else if (res_hit[i] && res_i.install) state_d[i] = EntGranted;
-          else if (wake_i[i]) state_d[i] = EntReady;
+          else if (res_hit[i] && res_install_q) state_d[i] = EntGranted;
+          else if (wake_q[i]) state_d[i] = EntReady;
         end
         EntBackoff: begin
           if (count_q[i] == '0) state_d[i] = EntReady;
@@ -438,32 +478,31 @@ module gl_st_buf
   assert property (disable iff (!rst_ni) !open_twice);
 
   a_res_entry :
-  assert property (disable iff (!rst_ni) res_valid_i |-> 32'(res_i.entry) < NumSt);
+  assert property (disable iff (!rst_ni) res_valid_q |-> 32'(res_entry_q) < NumSt);
 
   a_res_once :
   assert property (disable iff (!rst_ni)
-    op_res |-> state_q[res_index] == EntAsked && !(op_valid_q && op_q.entry == res_i.entry));
+    op_res |-> state_q[res_index] == EntAsked && !(op_valid_q && op_q.entry == res_entry_q));
 
   // an install grant goes to a waiting entry and always finds a free lock slot
   a_install_waiting :
   assert property (disable iff (!rst_ni)
-    res_valid_i && res_i.install |-> res_i.kind == StGrant && state_q[res_index] == EntWaiting
-                                     && !wake_i[res_index] && !wake_err_i[res_index]);
+    install_pending |-> res_kind_q == StGrant && state_q[res_index] == EntWaiting
+                        && !wake_q[res_index] && !wake_err_q[res_index]);
 
   a_install_slot :
   assert property (disable iff (!rst_ni)
-    res_valid_i && res_i.install |-> 32'(inflight_q) + 32'(locks_used) < NumStLocks);
+    install_pending |-> 32'(inflight_q) + 32'(locks_used) < NumStLocks);
 
   // while an entry waits, an op loads only with every slot free
   a_op_keeps_slot :
-  assert property (disable iff (!rst_ni)
-    op_load && any_waiting |-> inflight_q == '0 && locks_used == '0);
+  assert property (disable iff (!rst_ni) op_load && any_waiting |-> reserved == '0);
 
   a_res_kind :
-  assert property (disable iff (!rst_ni) res_valid_i |-> res_i.kind != 2'd3);
+  assert property (disable iff (!rst_ni) res_valid_q |-> res_kind_q != 2'd3);
 
   a_slot_reserved :
-  assert property (disable iff (!rst_ni) 32'(inflight_q) + 32'(locks_used) <= NumStLocks);
+  assert property (disable iff (!rst_ni) 32'(reserved) <= NumStLocks);
 
   a_res_in_flight :
   assert property (disable iff (!rst_ni) op_res |-> inflight_q != '0);
@@ -514,7 +553,7 @@ module gl_st_buf
 
     a_wake_waiting :
     assert property (disable iff (!rst_ni)
-      wake_i[i] || wake_err_i[i] |-> state_q[i] == EntWaiting || (res_hit[i] && res_i.kind == StWait));
+      wake_q[i] || wake_err_q[i] |-> state_q[i] == EntWaiting || (res_hit[i] && res_kind_q == StWait));
 
     a_no_free_before_landed :
     assert property (disable iff (!rst_ni) state_q[i] == EntGranted |=> state_q[i] != EntFree);

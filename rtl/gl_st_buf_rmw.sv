@@ -9,10 +9,11 @@ module gl_st_buf_rmw
   input logic rst_ni,
 
   // GRANTS
-  input logic                 grant_i,
-  input logic [   StBufW-1:0] grant_entry_i,
-  input logic [     WayW-1:0] grant_way_i,
-  input logic [    LineW-1:0] grant_line_i,
+  input logic                 res_valid_i,  // a result on its way, before its kind is known
+  input logic [   StBufW-1:0] res_entry_i,
+  input logic [     WayW-1:0] res_way_i,
+  input logic [    LineW-1:0] res_line_i,
+  input logic                 grant_i,      // the registered result is an StGrant
   input logic [LineBytes-1:0] grant_mask_i,
 
   // HEAD ENTRY
@@ -54,6 +55,7 @@ module gl_st_buf_rmw
 
   logic                                head_valid;
   logic                                need_read;
+  logic [     SlotW-1:0]               fill_slot;
   logic [  NumBanks-1:0]               grant_partial;
   logic [  NumBanks-1:0]               grant_touched;
 
@@ -90,6 +92,11 @@ module gl_st_buf_rmw
   end
 
   // SLOT STATE
+  // The line, way and entry of every result are written into the slot that
+  // the next grant takes, a cycle before the grant is known. The slot is
+  // free then, and the lock can be shown from plain flops in the grant cycle.
+  assign fill_slot = grant_i ? tail_q + 1'b1 : tail_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q   <= '0;
@@ -110,11 +117,14 @@ module gl_st_buf_rmw
         read_done_q          <= 1'b0;
       end
 
+      if (res_valid_i) begin
+        slot_entry_q[fill_slot] <= res_entry_i;
+        slot_way_q[fill_slot]   <= res_way_i;
+        slot_line_q[fill_slot]  <= res_line_i;
+      end
+
       if (grant_i) begin
         slot_valid_q[tail_q]   <= 1'b1;
-        slot_entry_q[tail_q]   <= grant_entry_i;
-        slot_way_q[tail_q]     <= grant_way_i;
-        slot_line_q[tail_q]    <= grant_line_i;
         slot_partial_q[tail_q] <= grant_partial;
         slot_touched_q[tail_q] <= grant_touched;
         tail_q                 <= tail_q + 1'b1;
@@ -123,9 +133,13 @@ module gl_st_buf_rmw
   end
 
   // LOCKS
-  assign lock_valid_o = slot_valid_q;
-  assign lock_line_o  = slot_line_q;
-  assign lock_way_o   = slot_way_q;
+  always_comb begin
+    lock_valid_o = slot_valid_q;
+    if (grant_i) lock_valid_o[tail_q] = 1'b1;
+  end
+
+  assign lock_line_o = slot_line_q;
+  assign lock_way_o  = slot_way_q;
 
   always_comb begin
     locks_used_o = '0;
@@ -146,6 +160,9 @@ module gl_st_buf_rmw
   a_grant_slot_free :
   assert property (disable iff (!rst_ni) grant_i |-> !slot_valid_q[tail_q]);
 
+  a_fill_slot_free :
+  assert property (disable iff (!rst_ni) res_valid_i |-> !slot_valid_q[fill_slot]);
+
   a_grant_writes :
   assert property (disable iff (!rst_ni) grant_i |-> grant_touched != '0);
 
@@ -164,10 +181,11 @@ module gl_st_buf_rmw
   ));
 
   // LOCK LIFETIME
-  // A slot is filled in the cycle after the StGrant result and shows its lock
-  // for at most StLockShown cycles: one cycle behind the older slot's write,
-  // a read and a write (chapter "State pipe", section "Line locks").
-  localparam int unsigned StLockShown = 3;
+  // A lock is shown from the cycle after the StGrant result, while the grant
+  // is registered, and then by its slot. It lasts at most StLockShown cycles:
+  // that cycle, one behind the older slot's write, a read and a write
+  // (chapter "State pipe", section "Line locks").
+  localparam int unsigned StLockShown = 4;
   localparam int unsigned AgeW = 3;
 
   logic [NumStLocks-1:0][AgeW-1:0] lock_age_q;  // cycles the slot has shown its lock
@@ -177,14 +195,14 @@ module gl_st_buf_rmw
       lock_age_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NumStLocks; s++) begin
-        lock_age_q[s] <= slot_valid_q[s] ? lock_age_q[s] + 1'b1 : '0;
+        lock_age_q[s] <= lock_valid_o[s] ? lock_age_q[s] + 1'b1 : '0;
       end
     end
   end
 
   for (genvar s = 0; s < NumStLocks; s++) begin : g_lock_check
     a_lock_bound :
-    assert property (disable iff (!rst_ni) slot_valid_q[s] |-> lock_age_q[s] < AgeW'(StLockShown));
+    assert property (disable iff (!rst_ni) lock_valid_o[s] |-> lock_age_q[s] < AgeW'(StLockShown));
   end
 
   a_write_known :

@@ -13,7 +13,7 @@ module gl_st_buf_tb;
   localparam int unsigned RowW = SetW + WayW;
   localparam int unsigned PulseSlack = 3;  // cycles allowed from the event to its error pulse
   localparam int unsigned EmptySlack = 2;  // cycles allowed for empty_o to rise
-  localparam int unsigned StLandMax = 3;  // StGrant result to the write grant, at most
+  localparam int unsigned StLandMax = 4;  // StGrant result to the write grant, at most
   localparam int unsigned StRunMax = 4;  // store port cycles in a row on one bank, at most
 
   // CLOCK AND RESET
@@ -225,9 +225,19 @@ module gl_st_buf_tb;
   bit inst_sending;
   int unsigned inst_grants;
 
-  // cycle of the racing store against its grant: one before, with it, or one after
-  function automatic int race_offset();
-    return int'($urandom % 3) - 1;
+  logic [LineW-1:0] sent_grant_line;  // line of the last StGrant sent
+  longint sent_grant_cycle;
+
+  // A racing store meets its line's StGrant one cycle before it is sent, with
+  // it, or in the cycle after, when the store buffer takes it.
+  function automatic bit race_target(output logic [LineW-1:0] line);
+    int offset = int'($urandom % 3) - 1;
+    if (offset > 0) begin
+      line = sent_grant_line;
+      return sent_grant_cycle == cyc - 1;
+    end
+    line = res_queue.size() != 0 ? res_queue[0].line : '0;
+    return res_queue.size() != 0 && res_queue[0].kind == StGrant && res_queue[0].due + offset == cyc;
   endfunction
 
   function automatic gl_st_res_kind_e pick_kind();
@@ -244,6 +254,7 @@ module gl_st_buf_tb;
   // One block, so the error wake can see the store presented in the same cycle.
   always @(negedge clk) begin
     logic [LineW-1:0] st_line;
+    logic [LineW-1:0] race_line;
     bit               err_taken;
 
     // core store
@@ -251,10 +262,9 @@ module gl_st_buf_tb;
       if (st_queue.size() != 0) begin
         st = st_queue.pop_front();
         st_presented = 1;
-      end else if (race_pct != 0 && res_queue.size() != 0 && res_queue[0].kind == StGrant
-                   && res_queue[0].due + race_offset() == cyc && pct() < race_pct) begin
+      end else if (race_pct != 0 && race_target(race_line) && pct() < race_pct) begin
         st = rand_store();
-        st.wpa[PaW-1:OffW] = res_queue[0].line;
+        st.wpa[PaW-1:OffW] = race_line;
         st_presented = 1;
       end else if (store_source && pct() < st_pct) begin
         st = rand_store();
@@ -282,6 +292,10 @@ module gl_st_buf_tb;
       res.entry   = StBufW'(res_queue[0].entry);
       res.way     = WayW'(res_queue[0].way);
       res.install = 1'b0;
+      if (res_valid && res.kind == StGrant) begin
+        sent_grant_line  = res_queue[0].line;
+        sent_grant_cycle = cyc;
+      end
     end else begin
       res = gl_st_res_t'($urandom);
     end
@@ -436,7 +450,18 @@ module gl_st_buf_tb;
   int unsigned s1_granted;
   int unsigned port_run[NumBanks];  // cycles in a row the store port has held the bank
   int unsigned run_max;
-  int unsigned grant_race_hits;  // stores in the cycle of their line's StGrant
+  int unsigned grant_race_hits;  // stores in the cycle their line's StGrant is taken
+
+  // The store buffer registers the results and wakes and acts on them a
+  // cycle later, so the model is told in that cycle, before anything else.
+  bit pend_res;
+  bit pend_install;
+  int unsigned pend_entry;
+  gl_st_res_kind_e pend_kind;
+  int unsigned pend_way;
+  longint pend_cycle;
+  logic [NumSt-1:0] pend_wake;
+  logic [NumSt-1:0] pend_wake_err;
 
   // BANK RANK MODEL
   // The ranks at a bank, from the specification: the store port, the atomic
@@ -634,8 +659,29 @@ module gl_st_buf_tb;
     reset_ranks();
     hold_prev = hold;
     last_res_due = 0;
+    pend_res = 0;
+    pend_wake = '0;
+    pend_wake_err = '0;
     bank_rdata <= '0;
   endtask
+
+  function automatic void take_pending(longint n);
+    if (pend_res && pend_install) model.install_grant(pend_cycle, int'(pend_entry), pend_way);
+    else if (pend_res) model.result(pend_cycle, int'(pend_entry), pend_kind, pend_way);
+    for (int e = 0; e < NumSt; e++) begin
+      if (pend_wake_err[e]) begin
+        automatic exp_lost_t item;
+        item.line = model.wake_err(n, e);
+        item.due  = n + PulseSlack;
+        exp_lost.push_back(item);
+      end else if (pend_wake[e]) begin
+        model.wake(n, e);
+      end
+    end
+    pend_res = 0;
+    pend_wake = '0;
+    pend_wake_err = '0;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -646,6 +692,23 @@ module gl_st_buf_tb;
       automatic int unsigned high = model.occupied_high(n);
       automatic bit          st_take = st_valid && !st_stop;
       automatic bit          op_take = op_valid && !op_stop;
+
+      // slots in use: the op register, ops in the state pipe or not yet
+      // taken, granted entries and an install grant not yet taken
+      begin
+        automatic
+        int unsigned
+        used = op_valid + model.asked_count() + model.granted_count() + (pend_res && pend_install);
+        if (inst_room != (used < NumStLocks))
+          fail_at($sformatf("inst_room_o %0d with %0d lock slots in use", inst_room, used));
+        if (op_valid && !op_waiting && waiting_prev != 0 && used_prev != 0)
+          fail_at($sformatf("op loaded with an entry waiting and %0d slots in use", used_prev));
+        used_prev = used;
+      end
+
+      // results and wakes of the cycle before
+      take_pending(n);
+      waiting_prev = model.waiting_count();
 
       // forwarding
       for (int p = 0; p < NumPipes; p++) model.forward(n, p, fwd_wpa[p], fwd_mask[p], fwd_data[p]);
@@ -676,22 +739,15 @@ module gl_st_buf_tb;
       if (op_waiting && (!op_valid || op != op_prev))
         fail_at("op withdrawn or changed while stopped");
 
-      // slots in use: the op register, ops in the state pipe, granted entries
-      begin
-        automatic int unsigned used = op_valid + model.asked_count() + model.granted_count();
-        if (inst_room != (used < NumStLocks))
-          fail_at($sformatf("inst_room_o %0d with %0d lock slots in use", inst_room, used));
-        if (op_valid && !op_waiting && waiting_prev != 0 && used_prev != 0)
-          fail_at($sformatf("op loaded with an entry waiting and %0d slots in use", used_prev));
-        used_prev = used;
-        waiting_prev = model.waiting_count();
-      end
-
       // install grants, admitted like a pass at T0 while a slot is free
       // The state pipe admits the next one only after the T2 of the last.
       if (res_valid && res.install) begin
         automatic wake_item_t item = inst_list.pop_front();
-        model.install_grant(n, item.entry, res.way);
+        pend_res     = 1;
+        pend_install = 1;
+        pend_entry   = item.entry;
+        pend_way     = res.way;
+        pend_cycle   = n;
         inst_grants++;
         grants++;
         grant_cycles.push_back(n);
@@ -702,7 +758,12 @@ module gl_st_buf_tb;
       // results from the state pipe
       if (res_valid && !res.install) begin
         automatic pipe_res_t item = res_queue.pop_front();
-        model.result(n, item.entry, item.kind, item.way);
+        pend_res     = 1;
+        pend_install = 0;
+        pend_entry   = item.entry;
+        pend_kind    = item.kind;
+        pend_way     = item.way;
+        pend_cycle   = n;
         if (item.kind == StGrant) begin
           grants++;
           grant_cycles.push_back(n);
@@ -793,14 +854,8 @@ module gl_st_buf_tb;
             break;
           end
         end
-        if (wake_err[e]) begin
-          automatic exp_lost_t item;
-          item.line = model.wake_err(n, e);
-          item.due  = n + PulseSlack;
-          exp_lost.push_back(item);
-        end else begin
-          model.wake(n, e);
-        end
+        if (wake_err[e]) pend_wake_err[e] = 1'b1;
+        else pend_wake[e] = 1'b1;
       end
 
       if (verbose) begin
@@ -825,11 +880,11 @@ module gl_st_buf_tb;
       // core store
       if (st_take) begin
         stores_taken++;
-        if (res_valid && res.kind == StGrant && model.youngest(
+        if (model.youngest(
                 st.wpa[PaW-1:OffW]
             ) != null && model.youngest(
                 st.wpa[PaW-1:OffW]
-            ).granted_at == n)
+            ).granted_at == n - 1)
           grant_race_hits++;
         st_presented = 0;
         if (model.store(n, st)) begin
@@ -968,6 +1023,8 @@ module gl_st_buf_tb;
     model = new(NumSt);
     errors = 0;
     cyc = 0;
+    sent_grant_cycle = -10;
+    sent_grant_line = '0;
     st_pct = 50;
     misaligned_pct = 0;
     op_stop_pct = 20;

@@ -89,7 +89,7 @@ task automatic test_grant_race();
   word_span = 4;
   res_extra = 0;
   step(6000);
-  require(grant_race_hits > 50, "store in the cycle of its line's StGrant");
+  require(grant_race_hits > 50, "store in the cycle its line's StGrant is taken");
 endtask
 
 // A mix of results, delays, wakes, error wakes and misaligned stores.
