@@ -1032,8 +1032,8 @@ grant check).
 ``make model`` runs the model as two copies, because the whole model runs
 past five minutes on a busy shared machine. One copy has the store buffer only
 (``Atomics`` false, and the three cover points of LR and SC removed), the
-other has the atomic source only (``Stores`` false). Both show a lock for 4
-cycles (``LockCycles``). The two sources never
+other has the atomic source only (``Stores`` false) and a lock of 4 cycles
+(``LockCycles``). The two sources never
 have a request open at once in the model anyway, so the split loses only the
 sequences in which a store follows an LR and SC, or the other way round, on
 state that the other source left. ``make model-state-pipe-full`` runs the
@@ -1082,11 +1082,13 @@ It leaves out the following, to stay near five minutes.
 * Events in the same cycle. At most one home or requester event happens
   between two clocks, which still allows every order of events.
 * Early landing. A locked write lands at the latest cycle (``EarlyLanding``).
-* Long locks outside ``make model``. The model file shows a lock for at
-  most 3 cycles (``LockCycles``). Both copies of ``make model`` set it to 4,
-  the longest lock shown under "Line locks" above, and the check that a
-  snoop waits for at most the hold window and one lock follows the
-  parameter. The whole model in ``make model-state-pipe-full`` runs at 3.
+* Long locks outside the atomic copy. The model file shows a lock for at
+  most 3 cycles (``LockCycles``). The atomic copy of ``make model`` sets it
+  to 4, the lock of an AMO or a W-sized SC, and the check that a snoop waits
+  for at most the hold window and one lock follows the parameter. The whole
+  model in ``make model-state-pipe-full`` runs at 3. A store behind another
+  store also shows its lock for 4 cycles, because the store buffer registers
+  its results, so the store copy is one cycle short of that case.
 * Other requesters of the banks. The bank queue is granted in every cycle in
   which no locked write lands.
 * Progress beyond the snoop bound. The liveness form (a quiet state is
