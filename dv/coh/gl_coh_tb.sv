@@ -794,7 +794,7 @@ module gl_coh_tb;
   bit st_perm[int unsigned];  // permission miss of the open op
   bit st_perm_upgrade[int unsigned];
   gl_miss_res_e perm_answer;
-  int unsigned st_lock_cycles;  // from the grant to the landed write
+  int unsigned st_lock_cycles;  // lock shown from the cycle after the grant, at most 4
   logic [NumStLocks-1:0] sb_lock_valid;
   logic [NumStLocks-1:0][LineW-1:0] sb_lock_line;
   logic [NumStLocks-1:0][WayW-1:0] sb_lock_way;
@@ -1271,7 +1271,7 @@ module gl_coh_tb;
     lock_way = '0;
     fb_utag = '0;
     perm_answer = MissAlloc;
-    st_lock_cycles = 3;
+    st_lock_cycles = 4;
     amo_lock_cycles = 3;
     lr_hold_cycles = 0;
     amo_wb_open = 0;

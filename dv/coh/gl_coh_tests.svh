@@ -922,7 +922,7 @@ task automatic test_store_victim_lock();
     if (way_of(locked[i]) < 0) fail($sformatf("locked line %h replaced", locked[i]));
   end
   for (int i = 2; i < 4; i++) lock_valid[i] = 1'b0;
-  st_lock_cycles = 3;
+  st_lock_cycles = 4;
   settle(8000);
 endtask
 
@@ -1537,7 +1537,7 @@ task automatic test_install_room();
   // the first slot frees, and the grant follows
   while (sb_busy[0] && sb_busy[1]) step();
   freed = cyc;
-  st_lock_cycles = 3;
+  st_lock_cycles = 4;
   while (!inst_done_cycle.exists(line) && cyc < freed + 100) step();
   settle(8000);
   if (!grant_cycle.exists(line)) fail("install did not grant the waiting store once a slot freed");
