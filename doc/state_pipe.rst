@@ -799,7 +799,7 @@ grant and every wait in every cycle, and reports the longest waits.
    * - ``TEST=busy_bank``, stores, replays, S1 reads and line port
      - 7 (7)
      - 3 (3)
-     - 4 (2)
+     - 5 (2)
      - 7 (4)
 
 The figures are for the large build, and in parentheses for the small build
