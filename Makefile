@@ -79,8 +79,9 @@ $(BUILDS:%=elab-%): elab-%:
 # A model that runs past MODEL_TIMEOUT seconds fails, because it has to be cut down.
 # The state pipe model as a whole runs past it, so make model checks two copies,
 # one with the store buffer only and one with the atomic source only. The store
-# copy drops the three cover points that only LR and SC reach. The atomic copy
-# shows a lock for 4 cycles, as an AMO or a W-sized SC does.
+# copy drops the three cover points that only LR and SC reach. Both copies show
+# a lock for 4 cycles, as a store behind another store, an AMO or a W-sized SC
+# does.
 PIPE_COPIES := gl_state_pipe_stores gl_state_pipe_atomics
 
 model: $(filter-out $(OUT)/model/gl_state_pipe.pass,$(MODELS:model/%.m=$(OUT)/model/%.pass)) \
@@ -89,10 +90,12 @@ model: $(filter-out $(OUT)/model/gl_state_pipe.pass,$(MODELS:model/%.m=$(OUT)/mo
 $(OUT)/model/gl_state_pipe_stores.m: model/gl_state_pipe.m Makefile
 	mkdir -p $(OUT)/model
 	sed -e 's/^  Atomics    : true; /  Atomics    : false;/' \
+	  -e 's/^  LockCycles : 3; /  LockCycles : 4; /' \
 	  -e '/^cover "an SC holds its lock"/,+1d' \
 	  -e '/^cover "an LR window is open"/,+1d' \
 	  -e '/^cover "an SC is admitted inside its window"/,+1d' $< > $@
 	grep -q '^  Atomics    : false;' $@
+	grep -q '^  LockCycles : 4; ' $@
 	test $$(grep -c '^cover' $@) -eq $$(( $$(grep -c '^cover' $<) - 3 ))
 
 $(OUT)/model/gl_state_pipe_atomics.m: model/gl_state_pipe.m Makefile

@@ -1032,8 +1032,8 @@ grant check).
 ``make model`` runs the model as two copies, because the whole model runs
 past five minutes on a busy shared machine. One copy has the store buffer only
 (``Atomics`` false, and the three cover points of LR and SC removed), the
-other has the atomic source only (``Stores`` false) and a lock of 4 cycles
-(``LockCycles``). The two sources never
+other has the atomic source only (``Stores`` false). Both show a lock for 4
+cycles (``LockCycles``). The two sources never
 have a request open at once in the model anyway, so the split loses only the
 sequences in which a store follows an LR and SC, or the other way round, on
 state that the other source left. ``make model-state-pipe-full`` runs the
@@ -1082,13 +1082,12 @@ It leaves out the following, to stay near five minutes.
 * Events in the same cycle. At most one home or requester event happens
   between two clocks, which still allows every order of events.
 * Early landing. A locked write lands at the latest cycle (``EarlyLanding``).
-* Long locks outside the atomic copy. The model file shows a lock for at
-  most 3 cycles (``LockCycles``). The atomic copy of ``make model`` sets it
-  to 4, the lock of an AMO or a W-sized SC, and the check that a snoop waits
-  for at most the hold window and one lock follows the parameter. The whole
-  model in ``make model-state-pipe-full`` runs at 3. A store behind another
-  store also shows its lock for 4 cycles, because the store buffer registers
-  its results, so the store copy is one cycle short of that case.
+* Long locks outside ``make model``. The model file shows a lock for at
+  most 3 cycles (``LockCycles``). Both copies of ``make model`` set it to 4,
+  the longest lock shown under "Line locks" above (a store behind another
+  store, an AMO or a W-sized SC), and the check that a snoop waits for at
+  most the hold window and one lock follows the parameter. The whole model
+  in ``make model-state-pipe-full`` runs at 3.
 * Other requesters of the banks. The bank queue is granted in every cycle in
   which no locked write lands.
 * Progress beyond the snoop bound. The liveness form (a quiet state is
@@ -1207,6 +1206,12 @@ changes from run to run, because the threads reach it in a different order.
      - Load
    * - ``make model``, store copy
      - 4
+     - 2,858,799
+     - 17,203,329
+     - 958 s
+     - about 20
+   * - store copy with a lock of 3 cycles
+     - 4
      - 2,773,638
      - 16,730,730
      - 103 s
@@ -1255,7 +1260,11 @@ changes from run to run, because the threads reach it in a different order.
      - about 20
 
 ``make model`` took 125 s and 171 s of wall time for the two copies, with
-their generation and compilation. The ``OwedOrder`` run found no error
+their generation and compilation, while the store copy had a lock of 3
+cycles. The store copy with a lock of 4 cycles was run by hand at low
+priority on a loaded machine, and under that load a run inside ``make
+model`` passed its 300 s limit. It found no error and hit every cover point
+with 3% more states than at 3 cycles. The ``OwedOrder`` run found no error
 before it was stopped, with its queue still growing, so the old order gives
 the store copy more than twice the states. The whole model was run by hand before the check
 that no target is woken by its install, the invariant on fill buffer lines
