@@ -63,7 +63,7 @@ physical address and one clock and reset. The configuration is the struct
   by a read-modify-write through a line-wide store port of the data banks.
 - A granted store or atomic locks its line until its bank write has landed.
   The locked accesses rank first at every data bank, so a lock lasts at most
-  5 cycles for a store and 6 for an atomic from its grant. Every other
+  6 cycles from its grant, for a store and for an atomic. Every other
   requester at a bank is raised after three refusals in a row, so none of
   them waits without bound (chapter "State pipe", section "Line locks").
 - The state pipe in `gl_coh` is the only writer of tags and line state. It
@@ -151,7 +151,7 @@ builds). The targets are the requirements' figures.
 | 3, the same with dirty snoops | longest, cycles | 23 | 25 | 32 | `top_*_dirty_snoop_bound` |
 | 3, any snoop in any top-level test | longest, cycles | 28 | 25 | 32 | `top_large_victim_txn_reuse_s703`, `top_small_dirty_snoop_bound` |
 | owed snoop data, peers reading 96 dirty lines one a cycle with DAT out open | longest wait, cycles | 13 | 13 | 223 / 173 (state pipe chapter, section "Owed data") | `top_*_owed_data_bound` |
-| a locked store, AMO and LR window with both pipes hitting its bank, REQ and DAT held | longest snoop wait for the lock / answer behind the window, cycles | 3 and 4 / 18 | 3 and 4 / 18 | 5 and 6 / 25 (state pipe chapter, section "Line locks") | `top_*_lock_bank_saturation` |
+| a locked store, AMO and LR window with both pipes hitting its bank, REQ and DAT held | longest snoop wait for the lock / answer behind the window, cycles | 4 and 4 / 18 | 4 and 4 / 18 | 6 and 6 / 25 (state pipe chapter, section "Line locks") | `top_*_lock_bank_saturation` |
 | a store, AMO, LR or SC under peer ReadUniques every few cycles | ReadUnique or Upgrade sent per operation, at most | 1 | 1 | 1 (state pipe chapter, section "Install grant") | `top_*_progress_contend`, `top_*_lr_sc_contend` |
 | LRs back to back on one line with snoops to it | longest snoop answer, cycles | 14 | 14 | 32 | `top_*_lr_chain_snoops` |
 | 2, predicted hit without a bank conflict | latency, cycles | 3 | 3 | 3 | `top_*_first_hit_predicted` |
@@ -276,10 +276,39 @@ Each unit alone, from `make synth-units`, beside the state it must hold:
   word of every entry for each pipe, and most of the tag array's logic is the
   read ports of its flop arrays (two micro-tag rows, five state rows) and the
   enable of every flop, because ASAP7 has no flop with an enable.
-- `gl_coh` alone fails by 4.2 ps on a path from `lock_line_i` to `sh_rd_o`,
-  which is 1,046 ps of logic between two unit ports. In the block, that path
-  starts at the store buffer's lock registers and ends at the shadow tag
-  macro's address, and it does not appear among the block's worst paths.
+- On 20f56fb `gl_coh` alone failed by 4.2 ps on a path from `lock_line_i`
+  to `sh_rd_o`, which was 1,046 ps of logic between two unit ports. In the
+  block, that path starts at the store buffer's lock registers and ends at
+  the shadow tag macro's address, and it does not appear among the block's
+  worst paths.
+
+The store buffer now registers the state pipe's results and the MSHR wakes
+before its entries act on them (chapter "State pipe", section "Line
+locks"). The MSHR allocation therefore ends at that register and no longer
+runs on through the merge into the entry masks. We synthesized the two units
+of that path alone again in the large build with `make synth-unit-st_buf-large`
+and `make synth-unit-coh-large`, on a machine with a load average of 15 to 20.
+
+| unit | revision | cells | flops | worst setup slack WC (ps) | worst path | time, wall (s) |
+|---|---|---|---|---|---|---|
+| `gl_st_buf` | 780e970, before | 105,597 | 10,908 | +300.4 | `fwd_wpa_i` to `fwd_data_o`, 741 ps, 16 levels | 567 |
+| `gl_st_buf` | cc933d6 | 106,468 | 10,948 | +201.1 | `fwd_wpa_i` to `fwd_data_o`, 840 ps, 17 levels | 2,151 |
+| `gl_coh` | 780e970, unchanged since | 53,401 | 6,390 | +52.2 | `lock_line_i` to `sh_rd_set_o`, 989 ps, 21 levels | 199 |
+
+- In `gl_st_buf` the logic from the registered result to the entry masks
+  (`res_entry_q` to `mask_q`) is 806 ps over 16 levels and leaves +1,679.4
+  ps. Before the change this logic came after the MSHR allocation in the
+  same cycle, and the unit's worst path from `res_i` reached `mask_q` after
+  704 ps of logic (17 levels).
+- The 40 new flops hold the registered result and the two wake vectors. The
+  forwarding logic did not change, but its path from `fwd_wpa_i` to
+  `fwd_data_o` came out 99 ps longer in the second run.
+- `gl_coh` passes alone on the same kind of path that failed on 20f56fb. It
+  was left as it is. `lock_valid_o` of the store buffer now passes through
+  the registered grant's gates before it leaves the unit (268 ps from
+  `res_valid_q`), which is well inside the input budget of the `gl_coh` run.
+- The block has not been synthesized again, so whether the large build now
+  meets 2.604 ns is not known.
 
 `make pnr` lays out units one at a time with the stock flow, each with its own
 macros, from the same config.mk and SDC, because both builds are past 40,000
@@ -326,10 +355,10 @@ It passes the check. The other units have not been laid out.
   the error registers, the state installed as later stores, snoops and loads
   see it, and that every load, store and atomic waiting on the read completes.
 - `make model` runs the protocol model at two caches and two lines (290,612
-  states, no error) and the state pipe model of one set in two copies, one
-  with the store buffer (2,773,638 states) and one with the atomic source
-  and four-cycle locks (5,307,122 states), both without error and with every
-  cover point hit (`model/README.rst`). The state pipe model has the install
+  states, no error) and the state pipe model of one set in two copies with
+  four-cycle locks, one with the store buffer (2,858,799 states) and one
+  with the atomic source (5,307,122 states), both without error and with
+  every cover point hit (`model/README.rst`). The state pipe model has the install
   grant, the CompAck held until the install and the owed read-out order, and
   with the install grant switched off it finds the store that asks twice.
   `make model-protocol3` checks the protocol model at three caches and two
@@ -460,13 +489,13 @@ here. Cover points that no test reaches yet are listed with their reasons in
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model within its 300 s limit, and these parts would not fit. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
-| The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, but the large build was not synthesized again. |
+| The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, and the store buffer now registers the state pipe's result, which ends the path there. The large build was not synthesized again, and only the store buffer and state pipe units were. |
 | The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged, so the released RTL has no synthesis or timing figures of its own. |
 | `gl_mshr` alone has no synthesis figures in the large build | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
 | Layout covers one unit, and the netlist simulations are not built | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small build has been run (it passes). The other units, with their macros, the top-level test on the synthesized netlist and the simulation from X have not been run. The reset is a false path in layout too, so its recovery and removal are not timed. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
-| The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 4 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
+| The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 5 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
 | WbData and SnpData from a victim buffer line have no stated bound | They rank below the snoop data buffer lines at DAT out. |
 | A CompData that follows a Comp taken as a grant error can be taken by the next read | Once the MSHR carries a new read on the same `txn`, late beats of the voided read look like the new read's data. The protocol chapter, section "Grant checks", says so. |
 | A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
