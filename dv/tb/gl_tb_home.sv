@@ -69,6 +69,8 @@ module gl_tb_home
     line_data_t                     data;
     longint unsigned                answer_cycle;  // SnpResp taken by the home
     longint unsigned                data_cycle;  // last SnpData beat taken, 0 before
+    gl_moesi_e                      answer;  // state in the SnpResp
+    bit                             answer_data;
   endclass
 
   class gl_tb_read;  // a read of the cache waiting for its data and CompAck
@@ -81,6 +83,7 @@ module gl_tb_home
     longint unsigned             due;
     longint unsigned             accept;
     bit                          last;
+    bit                          first_error;  // first beat of the fill with the error flag
     logic            [LineW-1:0] line;
   endclass
 
@@ -168,6 +171,7 @@ module gl_tb_home
   bit hold_req;  // the cache's REQ flits stay unread
   bit hold_dat;  // no CompData beat is sent
   bit hold_comp;  // Comps to the cache wait here, other responses go on
+  bit hold_snp;  // snoops to the cache wait here, as if slow in the fabric
   gl_rsp_in_flit_t comp_held[$];
   bit victim_snoop;  // a peer reads the line of every WriteBack before the home takes it
   longint unsigned req_hold_until;
@@ -195,7 +199,10 @@ module gl_tb_home
   bit bad_grant_armed;
   logic [LineW-1:0] bad_grant_line;
   logic [2:0] bad_grant_code;
+  logic [2:0] bad_grant_second;  // grant of the second beat
   bit bad_grant_error;  // the CompData carries the error flag as well
+  int bad_error_beat;  // the one beat, in sending order, with the error flag; -1 for both
+  bit bad_grant_comp;  // a Comp answers the read, and no CompData follows
   longint unsigned bad_grants_sent;
   longint unsigned bad_grant_acked;  // cycle of the last CompAck for bad_grant_line
   // Outputs are driven from these and registered at the clock edge.
@@ -431,16 +438,20 @@ module gl_tb_home
       if (t.bad_grant) begin
         error = bad_grant_error;
         sent_grant = bad_grant_code;
-        case (bad_grant_code)
-          3'(MoesiM): recorded = MoesiO;
-          3'(MoesiS): recorded = MoesiS;
-          default:    recorded = MoesiI;
-        endcase
+        recorded = installed_state(req.kind, bad_grant_code);
         bad_grants_sent++;
         tb_note(1, $sformatf(
-                "home: grant code %0d for line %h, error %0d", bad_grant_code, req.line, error));
+                "home: grant code %0d then %0d for line %h, error %0d, Comp %0d", bad_grant_code,
+                bad_grant_second, req.line, error, bad_grant_comp));
       end
-      if (req.kind == TlUpgrade && t.upgrade_holder) begin
+      if (t.bad_grant && bad_grant_comp) begin
+        gl_rsp_in_flit_t flit;
+        flit.op  = RspComp;
+        flit.txn = TxnW'(req.id);
+        rsp_q.push_back(flit);
+        // the cache answers the loads ERROR, since the Comp brings no data
+        gl_ref_error_fill(64'(req.line), 64'(cycle));
+      end else if (req.kind == TlUpgrade && t.upgrade_holder) begin
         gl_rsp_in_flit_t flit;
         flit.op  = RspComp;
         flit.txn = TxnW'(req.id);
@@ -483,10 +494,14 @@ module gl_tb_home
         for (int i = 0; i < NumBeats; i++) begin
           gl_tb_beat beat = new;
           logic beat_index = req.crit_beat ^ i[0];
+          bit beat_error = error;
+          if (t.bad_grant && error && bad_error_beat >= 0) beat_error = i == bad_error_beat;
+          beat.first_error = beat_error && (i == 0 || (t.bad_grant && bad_error_beat >= 0));
           beat.flit.txn = TxnW'(req.id);
           beat.flit.grant = (error && !t.bad_grant) ? MoesiI : gl_moesi_e'(sent_grant);
+          if (t.bad_grant && i != 0) beat.flit.grant = gl_moesi_e'(bad_grant_second);
           beat.flit.beat = beat_index;
-          beat.flit.error = error;
+          beat.flit.error = beat_error;
           beat.flit.data = entry.mem[beat_index*BeatW+:BeatW];
           beat.due = slots[i];
           beat.accept = t.accept;
@@ -512,6 +527,17 @@ module gl_tb_home
       entry.state[req.agent] = state;
       send_peer(req.agent, msg);
     end
+  endfunction
+
+  // The state the cache installs for a grant to a read, after the table of the grant checks. A
+  // converted upgrade counts as a ReadUnique.
+  function automatic gl_moesi_e installed_state(tl_kind_e kind, logic [2:0] code);
+    case (code)
+      3'(MoesiS): return MoesiS;
+      3'(MoesiE): return MoesiE;
+      3'(MoesiM): return (kind == TlReadShared) ? MoesiO : MoesiM;
+      default:    return MoesiI;
+    endcase
   endfunction
 
   // TRANSACTIONS
@@ -786,6 +812,8 @@ module gl_tb_home
                  ));
       rec.answered = 1'b1;
       rec.answer_cycle = cycle;
+      rec.answer = gl_moesi_e'(flit.state);
+      rec.answer_data = flit.data;
       if (snoop_log_on) snoop_log.push_back(rec);
       if (cycle - rec.sent > max_snoop_latency) max_snoop_latency = cycle - rec.sent;
       if (rec.ghost) begin
@@ -1287,7 +1315,7 @@ module gl_tb_home
     rsp_in_valid_d <= 1'b0;
     dat_in_valid_d <= 1'b0;
     if (link == LinkUp) begin
-      if (snp_q.size() != 0 && credits[0] != 0 && !rng.chance(bubble_pct)) begin
+      if (snp_q.size() != 0 && credits[0] != 0 && !hold_snp && !rng.chance(bubble_pct)) begin
         gl_snp_flit_t flit = snp_q.pop_front();
         credits[0]--;
         snp_valid_d <= 1'b1;
@@ -1337,8 +1365,8 @@ module gl_tb_home
                 ),
                 beat.flit.error
                 ));
-        // an error fill counts from its first beat, since no load can see it earlier
-        if (!beat.last && beat.flit.error) gl_ref_error_fill(64'(beat.line), 64'(cycle + 1));
+        // an error fill counts from its first flagged beat, since no load can see it earlier
+        if (beat.first_error) gl_ref_error_fill(64'(beat.line), 64'(cycle + 1));
         if (beat.flit.error) gl_ref_st_drop_line(64'(beat.line), 64'(cycle + 1));
         if (!beat.last && !beat.flit.error) begin
           if (!copies_granted.exists(beat.line)) copies_granted[beat.line] = 0;
