@@ -59,11 +59,14 @@
     if (peer_in(line, MoesiM) < 0) tb_error($sformatf("no peer holds line %h in M", line));
   endtask
 
-  task automatic arm_grant(logic [LineW-1:0] line, gl_moesi_e code, bit error);
-    u_home.bad_grant_line  = line;
-    u_home.bad_grant_code  = 3'(code);
-    u_home.bad_grant_error = error;
-    u_home.bad_grant_armed = 1'b1;
+  task automatic arm_grant(logic [LineW-1:0] line, logic [2:0] code, bit error);
+    u_home.bad_grant_line   = line;
+    u_home.bad_grant_code   = code;
+    u_home.bad_grant_second = code;
+    u_home.bad_grant_error  = error;
+    u_home.bad_error_beat   = -1;
+    u_home.bad_grant_comp   = 1'b0;
+    u_home.bad_grant_armed  = 1'b1;
   endtask
 
   task automatic expect_grant_sent(longint unsigned sent_before, string what);
@@ -338,74 +341,118 @@
       bit with_error = r >= int'(rounds);
       int unsigned kind = with_error ? r % 2 : r % 3;
       logic [2:0] code = with_error ? ((r % 2 == 0) ? 3'(MoesiM) : 3'd7) : codes[r%5];
-      logic [LineW-1:0] line = directed_line((r * 7 + 4) % NumSets, 2300 + r);
-      longint unsigned sent_before = u_home.bad_grants_sent;
-      longint unsigned errors_before = u_core.errors_seen;
-      int unsigned reads_before;
-      int unsigned uniques_before;
-      int latency;
-      gl_tb_amo_item item;
-      string what = $sformatf("grant code %0d", code);
-      if (with_error) what = {what, " with the error flag"};
-      clear_errors();
-      if (r % 2 == 1 && !with_error) peer_dirty(line);
-      reads_before   = reads_of(line);
-      uniques_before = u_home.req_count(line, ReqReadUnique);
-      u_home.bad_grant_line  = line;
-      u_home.bad_grant_code  = code;
-      u_home.bad_grant_error = with_error;
-      u_home.bad_grant_armed = 1'b1;
-      case (kind)
-        0: begin
-          target_loads(line, 3);
-          wait_loads_answered({"after ", what});
-        end
-        1: store_now(line, 3'(r), 8'hff);
-        default: begin
-          amo_expect(AmoSwap, 1'b1, word_pa(line, 8 * (r % 8)), fresh_word(word_pa(line, 0)),
-                     LdOk, {"AMO after ", what}, item);
-        end
-      endcase
-      wait_until_quiet({"after ", what});
-      expect_grant_sent(sent_before, what);
-
-      // registers: PROTOCOL for a bad grant, FILL and no PROTOCOL with the error flag
-      if (with_error) begin
-        logic [RegW-1:0] value;
-        reg_expect(RegErrStatus, (kind == 0) ? 64'h2 : 64'h6, {"ERR_STATUS after ", what});
-        reg_read(RegErrAddr, value);
-        reg_checks++;
-        if (value[63] != 1'b1 || value[55:0] != {line, 6'h0} ||
-            !(value[57:56] inside {2'd1, 2'd2}))
-          tb_error($sformatf("ERR_ADDR %h after %s for line %h", value, what, line));
-        if (kind == 0)
-          expect_at_least("loads answered ERROR", u_core.errors_seen - errors_before, 3);
-        reg_write(RegErrStatus, 64'hf);
-        reg_write(RegErrAddr, 64'h8000_0000_0000_0000);
-      end else begin
-        expect_protocol_only(what);
-      end
-
-      // nothing installed: a snoop finds nothing, and the next access reads the line again
-      expect_dir_state(line, MoesiI, {"after ", what});
-      if (kind == 0) begin
-        longint unsigned start = cycle;
-        while (!u_home.absent_snoop(line, gl_snp_op_e'(r % 3))) begin
-          @(posedge clk);
-          if (waited_too_long(start, "line never free for a snoop")) give_up();
-        end
-        wait_until_quiet({"after a snoop of a line not installed after ", what});
-        core_load(line, 0, latency);
-        expect_at_least({"reads for the line after ", what}, reads_of(line) - reads_before, 2);
-      end else if (!with_error) begin
-        expect_requests(line, ReqReadUnique, uniques_before, 2, {"target after ", what});
-      end
-      reg_expect(RegErrStatus, 64'h0, {"ERR_STATUS after the line was read again, ", what});
-      if (u_home.dut_state(line) != MoesiI) snoop_cache(line, SnpUnique);
-      wait_until_quiet("after taking the line back");
+      unusable_round(directed_line((r * 7 + 4) % NumSets, 2300 + r), r, code, kind, with_error,
+                     r % 2 == 1 && !with_error);
     end
     u_home.fill_latency = saved_latency;
     expect_at_least("grants that do not fit sent", u_home.bad_grants_sent, rounds + 2);
+  endtask
+
+  // One code of +grant_code to every kind of read. The ReadUnique rows run first, so a hang on
+  // the ReadShared row does not hide them, and the second pass starts with a peer in M.
+  task automatic test_grant_code(int unsigned rounds);
+    int unsigned kinds[4] = '{1, 2, 3, 0};
+    int code;
+    int unsigned saved_latency = u_home.fill_latency;
+    if (!$value$plusargs("grant_code=%d", code)) code = int'(MoesiI);
+    u_home.fill_latency = 40;
+    for (int r = first_round; r < int'(rounds); r++)
+      unusable_round(directed_line((r * 7 + 5) % NumSets, 2400 + r), r, 3'(code), kinds[r%4],
+                     1'b0, r >= 4 && kinds[r%4] != 3);
+    u_home.fill_latency = saved_latency;
+    expect_at_least($sformatf("grants of code %0d sent", code), u_home.bad_grants_sent,
+                    rounds - first_round);
+  endtask
+
+  // Kinds: loads (0), a store (1) and an AMO (2), whose reads the grant answers, and a store
+  // whose Upgrade a peer's Upgrade has converted (3).
+  task automatic unusable_round(logic [LineW-1:0] line, int r, logic [2:0] code,
+                                int unsigned kind, bit with_error, bit peer_first);
+    longint unsigned sent_before = u_home.bad_grants_sent;
+    longint unsigned errors_before = u_core.errors_seen;
+    longint unsigned start;
+    int unsigned reads_before;
+    int unsigned uniques_before;
+    int unsigned upgrades_before;
+    int latency;
+    gl_tb_amo_item item;
+    string what = $sformatf("grant code %0d", code);
+    if (with_error) what = {what, " with the error flag"};
+    if (kind == 3) what = {what, " to a converted upgrade"};
+    clear_errors();
+    if (peer_first) peer_dirty(line);
+    if (kind == 3) share_line(line);
+    reads_before    = reads_of(line);
+    uniques_before  = u_home.req_count(line, ReqReadUnique);
+    upgrades_before = u_home.req_count(line, ReqUpgrade);
+    if (kind == 3) begin
+      start = cycle;
+      u_home.hold_req = 1'b1;
+      u_store.push(line, 3'(r), 8'hff);
+      while (!(u_home.req_rx.size() != 0 && u_home.req_rx[0].op == ReqUpgrade)) begin
+        @(posedge clk);
+        if (waited_too_long(start, $sformatf("no Upgrade for line %h in S", line))) give_up();
+      end
+      peer_asks(TlUpgrade, line);
+      wait_peer_done(line);
+      for (int p = 0; p < int'(u_home.num_peers); p++) void'(u_home.peers[p].write(line));
+    end
+    arm_grant(line, code, with_error);
+    case (kind)
+      0: begin
+        target_loads(line, 3);
+        wait_loads_answered({"after ", what});
+      end
+      1: store_now(line, 3'(r), 8'hff);
+      2: begin
+        amo_expect(AmoSwap, 1'b1, word_pa(line, 8 * (r % 8)), fresh_word(word_pa(line, 0)),
+                   LdOk, {"AMO after ", what}, item);
+      end
+      default: u_home.hold_req = 1'b0;
+    endcase
+    wait_until_quiet({"after ", what});
+    expect_grant_sent(sent_before, what);
+
+    // registers: PROTOCOL for a bad grant, FILL and no PROTOCOL with the error flag
+    if (with_error) begin
+      logic [RegW-1:0] value;
+      reg_expect(RegErrStatus, (kind == 0) ? 64'h2 : 64'h6, {"ERR_STATUS after ", what});
+      reg_read(RegErrAddr, value);
+      reg_checks++;
+      if (value[63] != 1'b1 || value[55:0] != {line, 6'h0} || !(value[57:56] inside {2'd1, 2'd2}))
+        tb_error($sformatf("ERR_ADDR %h after %s for line %h", value, what, line));
+      if (kind == 0)
+        expect_at_least("loads answered ERROR", u_core.errors_seen - errors_before, 3);
+      reg_write(RegErrStatus, 64'hf);
+      reg_write(RegErrAddr, 64'h8000_0000_0000_0000);
+    end else begin
+      expect_protocol_only(what);
+    end
+
+    // Nothing installed: a snoop finds nothing, and the next load reads the line again. A woken
+    // store or AMO has already asked again with a ReadUnique, which the home granted E.
+    if (kind == 0) begin
+      expect_dir_state(line, MoesiI, {"after ", what});
+      start = cycle;
+      while (!u_home.absent_snoop(line, gl_snp_op_e'(r % 3))) begin
+        @(posedge clk);
+        if (waited_too_long(start, "line never free for a snoop")) give_up();
+      end
+      wait_until_quiet({"after a snoop of a line not installed after ", what});
+      core_load(line, 0, latency);
+      expect_at_least({"reads for the line after ", what}, reads_of(line) - reads_before, 2);
+    end else if (with_error) begin
+      expect_dir_state(line, MoesiI, {"after ", what});
+    end else begin
+      expect_requests(line, ReqReadUnique, uniques_before, (kind == 3) ? 1 : 2,
+                      {"target after ", what});
+      expect_requests(line, ReqUpgrade, upgrades_before, (kind == 3) ? 1 : 0,
+                      {"target after ", what});
+      expect_dir_state(line, MoesiE, {"after the target asked again, ", what});
+    end
+    reg_expect(RegErrStatus, 64'h0, {"ERR_STATUS after the line was read again, ", what});
+    if (u_home.dut_state(line) != MoesiI) snoop_cache(line, SnpUnique);
+    wait_until_quiet("after taking the line back");
   endtask
 
   // MISPREDICTED HIT ALONE
@@ -501,6 +548,7 @@
 
   // DISPATCH
   bit checks_directed_done;
+  int first_round;  // a later start, to look at one round after a hang
 
   `define GL_CHECKS_DIRECTED(name, body) \
   initial begin \
@@ -515,16 +563,24 @@
   `GL_CHECKS_DIRECTED("grant_s_to_readunique", test_grant_s_to_readunique(rounds))
   `GL_CHECKS_DIRECTED("grant_s_to_converted", test_grant_s_to_converted(rounds))
   `GL_CHECKS_DIRECTED("grant_unusable", test_grant_unusable(rounds))
+  `GL_CHECKS_DIRECTED("grant_code", test_grant_code(rounds))
+  `GL_CHECKS_DIRECTED("grant_beats_differ", test_grant_beats_differ(rounds))
+  `GL_CHECKS_DIRECTED("grant_error_one_beat", test_error_one_beat(rounds))
+  `GL_CHECKS_DIRECTED("grant_comp_early", test_grant_comp_early(rounds))
+  `GL_CHECKS_DIRECTED("read_wait_snoop", test_read_wait_snoop(rounds))
   `GL_CHECKS_DIRECTED("mispredicted_hit", test_mispredicted_hit(rounds))
 
   function automatic bit checks_test(string name);
     return name inside {"grant_m_to_readshared", "grant_s_to_readunique", "grant_s_to_converted",
-                        "grant_unusable", "mispredicted_hit"};
+                        "grant_unusable", "grant_code", "grant_beats_differ",
+                        "grant_error_one_beat", "grant_comp_early", "read_wait_snoop",
+                        "mispredicted_hit"};
   endfunction
 
   task automatic run_directed_checks();
     longint unsigned start;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+    if (!$value$plusargs("first_round=%d", first_round)) first_round = 0;
     while (!(link_req && link_ack)) @(posedge clk);
     repeat (20) @(posedge clk);
     directed_go = 1'b1;

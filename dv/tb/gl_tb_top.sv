@@ -1085,5 +1085,6 @@ module gl_tb_top
   `include "gl_tb_directed_progress.svh"
   `include "gl_tb_directed_amo.svh"
   `include "gl_tb_directed_checks.svh"
+  `include "gl_tb_directed_grants.svh"
 
 endmodule
