@@ -441,8 +441,13 @@ module gl_tb_home
         recorded = installed_state(req.kind, bad_grant_code);
         bad_grants_sent++;
         tb_note(1, $sformatf(
-                "home: grant code %0d then %0d for line %h, error %0d, Comp %0d", bad_grant_code,
-                bad_grant_second, req.line, error, bad_grant_comp));
+                "home: grant code %0d then %0d for line %h, error %0d, Comp %0d",
+                bad_grant_code,
+                bad_grant_second,
+                req.line,
+                error,
+                bad_grant_comp
+                ));
       end
       if (t.bad_grant && bad_grant_comp) begin
         gl_rsp_in_flit_t flit;
