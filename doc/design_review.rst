@@ -318,7 +318,9 @@ unit tests.
      - medium
      - The first beat decides. A second beat with another grant is taken as
        data and flagged as a protocol error.
-     - Unit tests ``mshr_grant_large`` and ``mshr_grant_small``.
+     - Unit tests ``mshr_grant_large`` and ``mshr_grant_small``, and
+       ``top_*_grant_beats_differ``, which fails while the second grant is I
+       or an unused code (see the known failures).
    * - R30
      - A Comp that reaches an MSHR waiting for CompData is dropped, and the
        MSHR and its targets wait for good.
@@ -326,7 +328,8 @@ unit tests.
      - Such a Comp is taken as a grant error. CompAck is sent, nothing is
        installed, loads get ERROR and stores and the atomic are woken.
      - Unit tests ``mshr_grant_*`` and ``mshr_proto_large`` and ``mshr_proto_small`` (late CompData beats
-       after such a Comp are dropped).
+       after such a Comp are dropped), and ``top_*_grant_comp_early`` for a
+       load's, a store's, an AMO's and a converted upgrade's read.
    * - R31
      - A grant error is not a dropped flit, so nothing raised the protocol
        error pulse that sets ``ERR_STATUS.PROTOCOL``.

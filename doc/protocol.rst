@@ -495,6 +495,10 @@ the tables above. We list them because each is a directed test.
 * Evict meets a snoop. The home snoops a cache whose Evict is still in flight.
   The line is already I, so the cache answers I without data, and the home
   ignores the Evict when it arrives.
+* A snoop meets a new read. The snoop above is still in flight when the cache
+  misses on the line again, so it finds the MSHR of the new read. The cache
+  answers I without data, and the home takes the Evict and then the read once
+  the transaction that sent the snoop has ended.
 * A snoop meets a fill. The fill buffer entry answers for its granted state,
   and the install writes the state the snoop left (nothing if I). Data owed
   from the entry is read out of the entry itself, and the install waits until
@@ -567,5 +571,5 @@ the check now accepts an older WbData for a WriteClean. It is the directed test
 The races listed above are directed tests too: ``upgrade_from_o_snpshared``,
 ``upgrade_from_o_snpunique``, ``writeback_meets_snoop``,
 ``writeclean_meets_snpshared``, ``evict_in_flight_snoop``,
-``snoop_owes_data_in_o`` and ``snoop_owes_data_in_i``, with
+``read_wait_snoop``, ``snoop_owes_data_in_o`` and ``snoop_owes_data_in_i``, with
 ``snpdata_before_snpresp`` and ``compdata_error`` for the home side.

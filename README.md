@@ -385,7 +385,7 @@ It passes the check. The other units have not been laid out.
   sticky error cause and the error answers of loads and atomics, a flush-all
   with misses in flight, and a reset during misses, all MSHRs busy, stores,
   an atomic, a flush-all, victims and a snoop. Nothing counts before the first
-  reset ends. The five never hit are listed with their reasons in
+  reset ends. The points never hit are listed with their reasons in
   `dv/cover/known_unhit.txt` and in the known issues.
 
 - `make mutants` applies each row of `dv/mutants/table.tsv` (deliberate test
@@ -453,9 +453,11 @@ here. Cover points that no test reaches yet are listed with their reasons in
 
 | item | reason |
 |---|---|
-| `top_large_grant_unusable` and `top_small_grant_unusable` fail | A CompData that grants I (code 0) to a ReadShared gets no CompAck, and the loads waiting on it are never answered, so the cache waits for good after this home error. The protocol chapter, section "Grant checks", takes such a CompData, installs nothing and answers the loads. The codes O, 5, 6 and 7 and the rounds with the error flag are not reached. |
+| `top_*_grant_unusable` and `top_*_grant_code_*` fail | A CompData whose grant is I, O or an unused code (5, 6 or 7) gets no CompAck, and its targets wait for good after this home error. This holds in both builds for every code and every read (a load's ReadShared, a store's or an AMO's ReadUnique, and a converted Upgrade). The protocol chapter, section "Grant checks", takes such a CompData, installs nothing, answers the loads and wakes the store or atomic. |
+| `top_*_grant_beats_differ` fails | A second beat whose grant is I or an unused code hangs the cache in the same way. Second beats with S, E or M are taken, set `PROTOCOL` and leave the first beat's state installed, as the chapter says. |
+| `top_*_grant_error_one_beat` fails | With the error flag on the first beat only, the load of the clean second half is answered OK with data, where the interface chapter answers every live target of an error CompData with ERROR. A CompData whose unflagged beat carries I or code 7 hangs as above, although grants are not checked when either beat is flagged. |
 | `mshr_starve_large` fails with coverage counters | It passes in an image without counters. With them (seed 8, cycle 18778) the testbench sees MSHR view 9 show a line that holds no MSHR, a second read of that line, and a miss file that does not drain. The counters change the random start values of the flops that reset leaves alone, so an unreset flop or a testbench race is suspected. It has not been found. |
-| Five cover points are never hit | SnpShared and SnpUnique meeting a read that waits for its CompData need an order of home messages that no test arranges. The three points of a snoop meeting a converted Upgrade are believed unreachable, because the home sends no snoop for a line while this cache's transaction on it is open, but this was not proved. `make coverage` names each point it did not see. |
+| Three cover points are never hit | The three points of a snoop meeting a converted Upgrade cannot be reached by a home that keeps obligations H2 and H6 of the protocol chapter. The snoop that converts the Upgrade removes the cache from the directory, and only the Upgrade's own answer lists it again, so no later snoop can find the MSHR converted. This was checked against the chapter and not proved. `make coverage` names each point it did not see. |
 | One lock per line across the store buffer's and the atomic unit's slots is not proved formally | The assertion `a_one_lock_owner` checks it in every simulation. A proof needs a harness of the state pipe's lock compare, which was not written. |
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model within its 300 s limit, and these parts would not fit. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
