@@ -1545,6 +1545,8 @@ task automatic test_install_room();
   else $display("install_room: grant %0d cycles after a slot freed", grant_cycle[line] - freed);
 endtask
 
+`include "gl_coh_tests_races.svh"
+
 task automatic run_test(string name);
   case (name)
     "snoop_table": test_snoop_table();
@@ -1579,6 +1581,10 @@ task automatic run_test(string name);
     "amo_sc_snoop": test_amo_sc_snoop();
     "install_grant": test_install_grant();
     "install_room": test_install_room();
+    "upgrade_from_o_snpshared": test_upgrade_from_o_snpshared();
+    "writeclean_then_store": test_writeclean_then_store();
+    "evict_in_flight_snoop": test_evict_in_flight_snoop();
+    "snoop_owes_data_in_i": test_snoop_owes_data_in_i();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
