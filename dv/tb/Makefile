@@ -13,7 +13,7 @@ COVER_DIR       ?= $(BUILD)/coverage
 TB_SRCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_pkg.sv gl_tb_core.sv gl_tb_store.sv gl_tb_amo.sv gl_tb_home.sv gl_tb_top.sv)
 TB_INCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_directed.svh gl_tb_directed_amo.svh \
                                      gl_tb_directed_progress.svh \
-                                     gl_tb_directed_checks.svh)
+                                     gl_tb_directed_checks.svh gl_tb_directed_races.svh)
 REF_SRCS := $(REPO)/dv/ref/gl_ref.c
 RTL_SRCS := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f)
 

@@ -176,6 +176,11 @@ module gl_tb_home
   longint unsigned after_comp_fired;
   bit hold_wb;  // WbGo and WbStale to the cache wait here, other responses go on
   gl_rsp_in_flit_t wb_held[$];
+  bit victim_snoop_shared;  // the peer read of victim_snoop is a ReadShared
+  bit hold_rsp;  // the cache's RSP out flits wait here unread, and keep their credits
+  gl_rsp_out_flit_t rsp_held[$];
+  longint unsigned data_before_resp;  // SnpData complete before its SnpResp was read
+  longint unsigned evicts_on_busy;  // Evicts of the cache that arrived on a busy line
   int unsigned req_ops[logic [LineW-1:0]][8];
   longint unsigned write_cleans;  // REQ flits of the cache per line and op
   longint unsigned wb_end_cycle[logic [LineW-1:0]];  // last WbData complete or WbStale sent
@@ -726,6 +731,8 @@ module gl_tb_home
       if (!evicted.exists(flit.line)) evicted[flit.line] = 0;
       evicted[flit.line]++;
     end
+    if (msg.kind == TlEvict && (get_dir(flit.line).cur != null || get_dir(flit.line).q.size() != 0))
+      evicts_on_busy++;
     get_dir(flit.line).q.push_back(msg);
   endfunction
 
@@ -847,7 +854,10 @@ module gl_tb_home
       rec.data[flit.beat*BeatW+:BeatW] = flit.data;
 
       // SnpData may arrive before its SnpResp and waits for it
-      if (!rec.answered) return;
+      if (!rec.answered) begin
+        if (rec.beat_mask == '1) data_before_resp++;
+        return;
+      end
       if (gl_ref_msg_close(MsgSnpData, id, 64'(cycle)) != 0) return;
       rec.beats_owed--;
       if (rec.beats_owed == 0) snoop_data_done(id, rec);
@@ -1106,7 +1116,7 @@ module gl_tb_home
 
   function automatic bit idle();
     if (req_rx.size() != 0 || snp_q.size() != 0 || rsp_q.size() != 0 || dat_q.size() != 0 ||
-        comp_held.size() != 0 || wb_held.size() != 0)
+        comp_held.size() != 0 || wb_held.size() != 0 || rsp_held.size() != 0)
       return 1'b0;
     if (dut_snoop.size() != 0 || dut_reads.size() != 0 || dut_wb.size() != 0) return 1'b0;
     foreach (dir[line]) if (dir[line].cur != null || dir[line].q.size() != 0) return 1'b0;
@@ -1217,9 +1227,17 @@ module gl_tb_home
         if (req_rx.size() > req_depth)
           tb_error($sformatf("home: REQ flit beyond the %0d credits given", req_depth));
       end
-      if (rsp_out_valid_i) begin
-        dut_response(rsp_out_flit_i);
+      while (!hold_rsp && rsp_held.size() != 0) begin
+        dut_response(rsp_held.pop_front());
         return_credit(1);
+      end
+      if (rsp_out_valid_i) begin
+        if (hold_rsp) begin
+          rsp_held.push_back(rsp_out_flit_i);
+        end else begin
+          dut_response(rsp_out_flit_i);
+          return_credit(1);
+        end
       end
       if (dat_out_valid_i) begin
         dut_data(dat_out_flit_i);
@@ -1249,7 +1267,7 @@ module gl_tb_home
         req_hold_until == 0) begin
       // keep the WriteBack unread while a peer's read of its line snoops the victim
       req_hold_until = cycle + 40;
-      void'(peer_request(TlReadUnique, req_rx[0].line));
+      void'(peer_request(victim_snoop_shared ? TlReadShared : TlReadUnique, req_rx[0].line));
     end
     while (!hold_comp && comp_held.size() != 0) rsp_q.push_back(comp_held.pop_front());
     while (!hold_wb && wb_held.size() != 0) rsp_q.push_back(wb_held.pop_front());

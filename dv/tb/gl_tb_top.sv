@@ -1030,6 +1030,7 @@ module gl_tb_top
 
     if (directed) begin
       if (progress_test(test)) run_directed_progress();
+      else if (races_test(test)) run_directed_races();
       else if (checks_test(test)) run_directed_checks();
       else if (amo_test(test)) run_directed_amo();
       else run_directed();
@@ -1085,5 +1086,6 @@ module gl_tb_top
   `include "gl_tb_directed_progress.svh"
   `include "gl_tb_directed_amo.svh"
   `include "gl_tb_directed_checks.svh"
+  `include "gl_tb_directed_races.svh"
 
 endmodule
