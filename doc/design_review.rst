@@ -218,7 +218,9 @@ None of the named tests is listed as a known failure.
      - ``make model`` (protocol model), whose check that every valid copy is
        the latest includes a way owing data in O. Unit test
        ``coh_owed_data`` checks that a SnpShared leaves an owing way valid.
-       No test loads from such a way yet.
+       ``top_*_owing_o_load`` loads every word of such a line while its way
+       still owes, with REQ and DAT out starved, and checks that each load
+       hits and returns the line's current data.
    * - R19
      - A snoop waits on an LR hold window, and since no lock opens while a
        snoop waits, every SC fails and the cores livelock.

@@ -518,54 +518,76 @@ complete its liveness pass there, so that target checks the invariants and
 deadlock only and is not part of ``make model``. Each rule the model depends on has a switch at the
 top of the model. With one switch turned off, the model finds the failure
 given in the table at two and at three caches, with two lines each. Every row
-is a directed test for the testbench under the name given.
+has a directed test, named as in the test lists. A ``top_*_`` test runs in both
+builds.
 
-================================ ================== ===================================================
-test                             switch             failure found with the rule taken out
-================================ ================== ===================================================
-``evict_then_read_same_line``    ``EvictFirst``     A read overtakes the queued Evict of its line. The
-                                                    home takes a read from a cache it still lists as
-                                                    holder. Granting it would let the late Evict drop
-                                                    a live holder.
-``upgrade_line_not_victim``      ``UpgradePin``     The line, left in S by another cache's SnpShared,
-                                                    is evicted while its Upgrade waits behind the busy
-                                                    line. Comp then arrives for a line in I.
-``sc_with_snoop_waiting``        ``ScPastSnoop``    LR, the SC issued, a SnpShared parked on the held
-                                                    line. The SC waits for the snoop and the snoop for
-                                                    the window: deadlock.
-``comp_then_snoop_before_m``     ``AckAfterWrite``  An upgrade from S sends CompAck on Comp and writes
-                                                    M later. A SnpInvalid has already dropped the O
-                                                    owner's data, the next SnpUnique finds S and
-                                                    answers I without data, and the dirty data is
-                                                    lost.
-``snoop_then_evict_same_line``   ``EvictWaitsBusy`` The home applies an Evict on a busy line. The
-                                                    cache answers SnpShared with S and evicts, the
-                                                    Evict lands before the SnpResp, and the SnpResp
-                                                    lists the cache again. Its next read comes from a
-                                                    listed holder.
-``readshared_hits_victim``       ``PassedToMemory`` A SnpShared for a ReadShared hits a dirty victim,
-                                                    and the home keeps the passed data out of memory.
-                                                    The requester gets E with stale data.
-``snoop_hits_fill_buffer``       ``SnoopFill``      Snoops look only at the ways. A fill of E waiting
-                                                    install answers a SnpUnique with I, and the home
-                                                    drops a cache that still holds the line.
-``snoop_converts_upgrade``       ``ConvertUpgrade`` A snoop removes a line with an open Upgrade and the
-                                                    MSHR still waits for Comp. The home answers the
-                                                    non-holder with CompData, which the MSHR cannot
-                                                    take.
-``writeclean_meets_snpunique``   ``StaleCleanPin``  A SnpUnique takes a line with an open WriteClean
-                                                    and the entry stays live. WbStale then arrives for
-                                                    a live entry.
-================================ ================== ===================================================
+=================================== ================== ===================================================
+test                                switch             failure found with the rule taken out
+=================================== ================== ===================================================
+``fab_evict_order_seed1``           ``EvictFirst``     A read overtakes the queued Evict of its line. The
+                                                       home takes a read from a cache it still lists as
+                                                       holder. Granting it would let the late Evict drop
+                                                       a live holder.
+``top_*_upgrade_line_not_victim``   ``UpgradePin``     The line, left in S by another cache's SnpShared,
+                                                       is evicted while its Upgrade waits behind the busy
+                                                       line. Comp then arrives for a line in I.
+``coh_amo_sc_snoop``                ``ScPastSnoop``    LR, the SC issued, a SnpShared parked on the held
+                                                       line. The SC waits for the snoop and the snoop for
+                                                       the window: deadlock.
+``top_*_comp_then_snoop_busy``      ``AckAfterWrite``  An upgrade from S sends CompAck on Comp and writes
+                                                       M later. A SnpInvalid has already dropped the O
+                                                       owner's data, the next SnpUnique finds S and
+                                                       answers I without data, and the dirty data is
+                                                       lost.
+``top_*_snpresp_after_evict``       ``EvictWaitsBusy`` The home applies an Evict on a busy line. The
+                                                       cache answers SnpShared with S and evicts, the
+                                                       Evict lands before the SnpResp, and the SnpResp
+                                                       lists the cache again. Its next read comes from a
+                                                       listed holder.
+``top_*_readshared_hits_victim``    ``PassedToMemory`` A SnpShared for a ReadShared hits a dirty victim,
+                                                       and the home keeps the passed data out of memory.
+                                                       The requester gets E with stale data.
+``coh_fill_buffer_snoop``           ``SnoopFill``      Snoops look only at the ways. A fill of E waiting
+                                                       install answers a SnpUnique with I, and the home
+                                                       drops a cache that still holds the line.
+``top_*_upgrade_snoop_converts``    ``ConvertUpgrade`` A snoop removes a line with an open Upgrade and the
+                                                       MSHR still waits for Comp. The home answers the
+                                                       non-holder with CompData, which the MSHR cannot
+                                                       take.
+``coh_amo_clean_stale``             ``StaleCleanPin``  A SnpUnique takes a line with an open WriteClean
+                                                       and the entry stays live. WbStale then arrives for
+                                                       a live entry.
+=================================== ================== ===================================================
 
 One counterexample came from the complete rule set, on the model's own data
 check. A line written after the WbGo of its WriteClean is newer than the
 WbData still in flight. The protocol is right here (the line is M again), and
-the check now accepts an older WbData for a WriteClean. It is the directed test
-``writeclean_then_store``.
+the check now accepts an older WbData for a WriteClean. The directed test is
+``coh_writeclean_then_store``, in which a store is granted and written while
+the WbData is held on DAT out.
 
-The races listed above are directed tests too: ``upgrade_from_o_snpshared``,
-``upgrade_from_o_snpunique``, ``writeback_meets_snoop``,
-``writeclean_meets_snpshared``, ``evict_in_flight_snoop``,
-``snoop_owes_data_in_o`` and ``snoop_owes_data_in_i``, with
-``snpdata_before_snpresp`` and ``compdata_error`` for the home side.
+The races listed above have directed tests too:
+
+=========================================== ====================================
+race                                        test
+=========================================== ====================================
+Upgrade from O meets SnpShared              ``coh_upgrade_from_o_snpshared``
+Upgrade from S meets SnpInvalid             ``top_*_upgrade_snoop_converts``
+Upgrade from S or O meets SnpUnique         ``coh_upgrade_convert``,
+                                            ``top_*_upgrade_o_snpunique``
+WriteBack meets a snoop                     ``coh_victim_snoop``,
+                                            ``top_*_snoop_hits_queued_victim``
+WriteClean meets SnpShared                  ``coh_amo_clean_shared``
+WriteClean meets SnpUnique                  ``coh_amo_clean_stale``
+a store meets a WriteClean after WbGo       ``coh_writeclean_then_store``
+Evict meets a snoop                         ``coh_evict_in_flight_snoop``
+a snoop meets a fill                        ``coh_fill_buffer_snoop``
+a SnpShared owes data, the line stays O     ``coh_owed_data``
+a SnpUnique owes data, the way is left I    ``coh_snoop_owes_data_in_i``
+SnpData reaches the home before its SnpResp ``top_*_snpdata_before_snpresp``
+CompData with the error flag                ``top_*_compdata_error``
+=========================================== ====================================
+
+In ``top_*_snpdata_before_snpresp`` the home model reads no RSP out flit until
+both SnpData beats have arrived, so it must keep the data until the response
+is read.
