@@ -197,6 +197,12 @@ Wakes are one-cycle pulses, registered in the MSHRs.
   (``gl_perm_tgt_t``). A fill buffer line whose targets include a store or
   the atomic unit at its last beat sends its CompAck only after
   ``inst_done_i``, unless the CompData carried the error flag.
+* CompAcks of one ``txn`` leave in order (chapter "Fabric protocol", section
+  "Cache transitions"). While a fill buffer line on a ``txn`` is full or
+  installing and offers no CompAck, it may be holding one, so every other
+  CompAck on that ``txn`` waits. This covers a newer fill and an upgrade that
+  reused the MSHR. A CompAck that is already offered under a stop stays
+  offered, because a line that starts to hold its own later is newer.
 * A permission miss marked ``perm_handover_i`` is the Upgrade that the state
   pipe sends for the target of the fill it installs. It is not compared with
   the fill buffer line of the ``inst_done_i`` in that cycle, which frees in

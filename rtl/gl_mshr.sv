@@ -469,13 +469,36 @@ module gl_mshr
   logic                ack_fire;
   logic                ack_fire_fill;
 
+  logic [   NumFb-1:0] ack_quiet;  // full or installing, CompAck held or already sent
+  logic [   PickW-1:0] ack_behind;  // an older fill on the same txn may hold its CompAck
+  logic [   PickW-1:0] ack_kept;
+
   always_comb begin
+    // A fill's CompAck held for its install is not in fb_ack. Every other CompAck on its txn
+    // waits while the line is full or installing without offering one, because the home
+    // would take it for the held one. A locked CompAck stays offered, since a line that
+    // starts to hold its own after the lock is newer.
+    for (int unsigned f = 0; f < NumFb; f++) ack_quiet[f] = fb_valid_o[f] && !fb_ack[f];
+    ack_behind = '0;
+    for (int unsigned g = 0; g < NumFb; g++) begin
+      for (int unsigned f = 0; f < NumFb; f++) begin
+        if (f != g && ack_quiet[f] && fb_txn[f] == fb_txn[g]) ack_behind[g] = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      for (int unsigned f = 0; f < NumFb; f++) begin
+        if (ack_quiet[f] && fb_txn[f] == IdxW'(i)) ack_behind[NumFb+i] = 1'b1;
+      end
+    end
+    ack_kept = ack_lock_q ? PickOne << ack_lock_index_q : '0;
+
     // Fills go first, so an upgrade's CompAck never passes an older fill's on the same txn.
     ack_cand = '0;
     for (int unsigned f = 0; f < NumFb; f++) ack_cand[f] = fb_ack[f];
     if (!(|fb_ack) || ack_lock_q) begin
       for (int unsigned i = 0; i < NumMshr; i++) ack_cand[NumFb+i] = mshr_acking[i];
     end
+    ack_cand         = ack_cand & (~ack_behind | ack_kept);
     ack_onehot       = rr_pick(ack_cand, ack_above_q);
     ack_sel          = ack_lock_q ? ack_lock_index_q : index_of(ack_onehot);
 
