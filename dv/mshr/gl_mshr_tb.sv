@@ -201,6 +201,7 @@ module gl_mshr_tb;
   bit    notice_mode;
   bit    starve_mode;
   bit    grant_mode;
+  bit    order_mode;
   bit    issuing;
 
   // probabilities in percent
@@ -240,7 +241,7 @@ module gl_mshr_tb;
   int mshr_used;
   int unrequested;  // misses holding an MSHR whose read has not left
   miss_c by_txn[NumMshr];
-  int fill_ack_owed[NumMshr];
+  miss_c fill_ack_owed[NumMshr][$];  // fills that owe CompAck, oldest first
   miss_c upg_ack_owed[NumMshr];
   int line_gen[logic [LineW-1:0]];
   logic [LdIdW-1:0] next_id;
@@ -344,6 +345,7 @@ module gl_mshr_tb;
   int n_void_convert;
   int n_void_late;  // CompData beats after such a Comp, dropped
   int n_send_convert;  // upgrade converted before REQ and sent as ReadUnique
+  int n_ack_behind;  // upgrade CompAck owed while an older fill on its txn holds its own
 
   // an upgrade converted while it waits for REQ, driven this cycle
   miss_c send_convert_miss;
@@ -810,6 +812,7 @@ module gl_mshr_tb;
         m.first_half = is_load ? miss_req[r].tgt.offset[OffW-1] : 1'b0;
         m.voided     = 1'b0;
         m.void_cycle = -1;
+        m.ack_held   = 1'b0;
         m.first_code = '0;
         if (is_load) begin
           m.op      = ReqReadShared;
@@ -1125,7 +1128,8 @@ module gl_mshr_tb;
       by_txn[m.txn] = null;
       mshr_used--;
       frees++;
-      fill_ack_owed[m.txn]++;
+      m.ack_held = m.error == 2'b00 && (m.stores.size() != 0 || m.amo);
+      fill_ack_owed[m.txn].push_back(m);
       n_fills++;
       if (cyc >= StreamStart && cyc < StreamEnd) window_fills++;
       if (m.error != 2'b00) begin
@@ -1186,7 +1190,8 @@ module gl_mshr_tb;
       end
       by_txn[i] = null;
       mshr_used--;
-      fill_ack_owed[i]++;
+      m.ack_held = 1'b0;
+      fill_ack_owed[i].push_back(m);
       m.beats      = 2'b11;
       m.error      = 2'b11;
       m.wake_cycle = cyc - 1;
@@ -1255,6 +1260,7 @@ module gl_mshr_tb;
     d.kind = inst.kind;
     d.index = int'(inst.index);
     d.due = cyc + (stream_mode ? 1 : urand(1, 6));
+    if (order_mode && inst.kind == InstFill && m.ack_held) d.due = cyc + urand(20, 60);
     d.miss = m;
     dones.push_back(d);
   endtask
@@ -1272,6 +1278,12 @@ module gl_mshr_tb;
           active.delete(m.line);
         end else begin
           upg_ack_owed[m.txn] = m;
+          foreach (fill_ack_owed[m.txn][j]) begin
+            if (ack_waits(fill_ack_owed[m.txn][j])) begin
+              n_ack_behind++;
+              break;
+            end
+          end
         end
         dones.delete(k);
         break;
@@ -1279,6 +1291,13 @@ module gl_mshr_tb;
     end
   endtask
 
+  // a fill's CompAck held for its install, which is not yet done
+  function automatic bit ack_waits(miss_c m);
+    return m.ack_held && (m.wake_cycle < 0 || m.wake_cycle >= cyc);
+  endfunction
+
+  // The home gives a CompAck to the oldest open transaction on its txn, so the fills owed
+  // one are taken in order and before the upgrade that reused the MSHR.
   task automatic check_ack();
     int index;
     if (!(ack_valid && !ack_stop)) return;
@@ -1286,8 +1305,11 @@ module gl_mshr_tb;
     if (ack_flit.op != RspCompAck) fail("CompAck channel carries another op");
     if (index >= NumMshr) begin
       fail($sformatf("CompAck for txn %0d", index));
-    end else if (fill_ack_owed[index] > 0) begin
-      fill_ack_owed[index]--;
+    end else if (fill_ack_owed[index].size() != 0) begin
+      miss_c m;
+      m = fill_ack_owed[index].pop_front();
+      if (ack_waits(m))
+        fail($sformatf("CompAck on txn %0d closes line %h before its install", index, m.line));
     end else if (upg_ack_owed[index] != null) begin
       miss_c m;
       m = upg_ack_owed[index];
@@ -1529,9 +1551,9 @@ module gl_mshr_tb;
     snoop_check_index = -1;
     err_fill_seen = 1'b0;
     for (int i = 0; i < NumMshr; i++) begin
-      by_txn[i]        = null;
-      fill_ack_owed[i] = 0;
-      upg_ack_owed[i]  = null;
+      by_txn[i] = null;
+      fill_ack_owed[i].delete();
+      upg_ack_owed[i] = null;
     end
     for (int s = 0; s < NumSt; s++) begin
       st_busy[s]   = 0;
@@ -1596,7 +1618,8 @@ module gl_mshr_tb;
     end
     if (amo_busy != 0) fail("atomic never woken");
     for (int i = 0; i < NumMshr; i++) begin
-      if (fill_ack_owed[i] != 0) fail($sformatf("txn %0d owes %0d CompAck", i, fill_ack_owed[i]));
+      if (fill_ack_owed[i].size() != 0)
+        fail($sformatf("txn %0d owes %0d CompAck", i, fill_ack_owed[i].size()));
       if (upg_ack_owed[i] != null) fail($sformatf("upgrade txn %0d owes its CompAck", i));
     end
     if (mshr_used != 0) fail("reference still holds MSHRs");
@@ -1632,6 +1655,7 @@ module gl_mshr_tb;
     reset_mode  = test == "reset";
     notice_mode = test == "notice";
     starve_mode = test == "starve";
+    order_mode  = test == "ack_order";
     p_issue     = 60;
     p_perm      = 12;
     p_upgrade   = 30;
@@ -1676,6 +1700,14 @@ module gl_mshr_tb;
       p_upgrade = 50;
       lat_min   = 100;
       lat_max   = 150;
+    end
+    // short fills reuse MSHRs while the installs of lines with a store wait, and upgrades
+    // get their Comp behind them
+    if (order_mode) begin
+      p_perm    = 30;
+      p_upgrade = 60;
+      lat_min   = 3;
+      lat_max   = 20;
     end
     if (stream_mode) run_cycles = StreamEnd + 200;
     // Each store ahead in retry order takes the entries freed in one round of fills, and a
@@ -1771,6 +1803,9 @@ module gl_mshr_tb;
         n_upgrade_refused, n_unique_queued, n_loads_held, n_held_perm_taken, n_hold_lapsed);
     if (test == "upgrade_full" && (n_upgrade_refused == 0 || n_unique_queued == 0))
       fail("Upgrade run missed one of its cases");
+    $display("upgrade CompAcks owed behind a fill's held CompAck %0d", n_ack_behind);
+    if (order_mode && n_ack_behind == 0)
+      fail("CompAck order run never had an upgrade behind a held fill");
     if (grant_mode) begin
       $display(
           "bad grants taken: M to ReadShared %0d, S to ReadUnique %0d, S to a converted upgrade %0d, I, O or unused %0d",

@@ -56,6 +56,7 @@ package gl_mshr_tb_pkg;
     logic       [      2:0] first_code;  // grant field of the first beat
     logic                   voided;  // read answered by Comp, list not yet handed over
     int                     void_cycle;
+    logic                   ack_held;  // CompAck waits for the install
   endclass
 
   // home data of one fetch of a line

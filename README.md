@@ -296,8 +296,8 @@ It passes the check. The other units have not been laid out.
 
 ## Verification
 
-- `make test` runs 305 tests: the common cells (6), the fabric port (23), the
-  MSHRs (20), the state pipe (60), the store buffer (25), simulations of the
+- `make test` runs 307 tests: the common cells (6), the fabric port (23), the
+  MSHRs (22), the state pipe (60), the store buffer (25), simulations of the
   formal harnesses (10) and the top level (161, both builds, two of them
   added for coverage). The top-level testbench has a core model with a
   load queue, RETRY re-issue, kills, a TLB, a committed-store driver and an
