@@ -629,21 +629,31 @@ module gl_mshr_tb;
       end
     end
 
-    // an Upgrade converted while it waits for REQ, never in the cycle in which it leaves
+    // An Upgrade converted while it waits for REQ, never in the cycle in which it leaves. One
+    // not yet shown on REQ goes first, and at a higher rate, because with few MSHRs it seldom
+    // waits.
     send_convert_miss = null;
-    if (grant_mode && !upg_convert && chance(5)) begin
+    if (grant_mode && !upg_convert) begin
+      int waiting[$];
+      int hidden [$];
       for (int i = 0; i < NumMshr; i++) begin
         miss_c m;
         bit    leaving;
         m       = active.exists(mshr_line[i]) ? active[mshr_line[i]] : null;
         leaving = req_valid && int'(req_flit.txn) == i && !req_stop;
-        if (!upg_convert && mshr_valid[i] && mshr_upgrade[i] && m != null && !m.requested &&
-            m.phase == PhMshr && !leaving) begin
-          upg_convert        = 1'b1;
-          upg_convert_index  = MshrW'(i);
-          send_convert_miss  = m;
-          send_convert_shown = req_valid && int'(req_flit.txn) == i;
+        if (mshr_valid[i] && mshr_upgrade[i] && m != null && !m.requested && m.phase == PhMshr &&
+            !leaving) begin
+          waiting.push_back(i);
+          if (!(req_valid && int'(req_flit.txn) == i)) hidden.push_back(i);
         end
+      end
+      if (waiting.size() != 0 && chance(hidden.size() != 0 ? 50 : 5)) begin
+        int pick;
+        pick               = hidden.size() != 0 ? hidden[0] : waiting[0];
+        upg_convert        = 1'b1;
+        upg_convert_index  = MshrW'(pick);
+        send_convert_miss  = active[mshr_line[pick]];
+        send_convert_shown = req_valid && int'(req_flit.txn) == pick;
       end
     end
 
