@@ -357,8 +357,6 @@ module gl_fab
   logic         dat_buf_valid;
   dat_in_flit_t dat_buf;
   logic         dat_buf_stop;
-  logic         dat_op_ok;
-  logic         dat_op_err;
 
   gl_fab_rx_guard #(
     .Depth(DatDepth)
@@ -387,13 +385,11 @@ module gl_fab
     .stop_i  (dat_buf_stop)
   );
 
-  // CompData is the only message on DAT in. Without the error flag it must
-  // grant S, E or M.
-  assign dat_op_ok        = dat_buf.error || dat_buf.grant inside {MoesiS, MoesiE, MoesiM};
-  assign dat_op_err       = link_up && dat_buf_valid && !dat_op_ok;
-  assign mshr_dat_valid_o = link_up && dat_buf_valid && dat_op_ok;
+  // Every CompData beat goes to the MSHRs, whatever its grant. A grant that
+  // does not fit is taken and flagged there, because the home sends no second answer.
+  assign mshr_dat_valid_o = link_up && dat_buf_valid;
   assign mshr_dat_o       = dat_buf;
-  assign dat_buf_stop     = dat_op_ok && mshr_dat_stop_i;
+  assign dat_buf_stop     = mshr_dat_stop_i;
 
   // PROTOCOL ERROR
   // A pulse in each cycle that drops a flit. The register file keeps the
@@ -404,8 +400,7 @@ module gl_fab
     if (!rst_ni) begin
       proto_err_q <= 1'b0;
     end else begin
-      proto_err_q <= snp_credit_err || snp_op_err || rsp_credit_err || rsp_op_err
-                     || dat_credit_err || dat_op_err;
+      proto_err_q <= snp_credit_err || snp_op_err || rsp_credit_err || rsp_op_err || dat_credit_err;
     end
   end
 

@@ -337,6 +337,8 @@ module gl_mshr_tb;
   int n_grant_s_unique;
   int n_grant_s_convert;
   int n_grant_none;
+  int n_grant_code[3][8];  // grant errors by request (ReadShared, ReadUnique, converted) and code
+  int n_grant_flagged[2];  // bad grants with the error flag, by ReadShared or unique request
   int n_differs_shared;  // beats with different grants, by request
   int n_differs_unique;
   int n_void_shared;  // Comp taken as a grant error, by request
@@ -961,6 +963,8 @@ module gl_mshr_tb;
     return 1'b1;
   endfunction
 
+  localparam logic [2:0] UnusableCodes[5] = '{3'(MoesiI), 3'(MoesiO), 3'd5, 3'd6, 3'd7};
+
   // a grant that does not fit, or an unused code
   function automatic logic [2:0] bad_grant(bit unique_req);
     int pick;
@@ -1107,6 +1111,7 @@ module gl_mshr_tb;
     m.error[b] = dat_cur.error;
     if (m.beats == 2'b11 && m.error == 2'b00) begin
       bit differs;
+      int request;
       differs = 3'(dat_cur.grant) != m.first_code;
       if (grant_is_error(dat_cur.unique_req, m.first_code) || differs) proto_expect = 1'b1;
       if (differs && dat_cur.unique_req) n_differs_unique++;
@@ -1116,8 +1121,16 @@ module gl_mshr_tb;
         else if (m.grant == MoesiS && m.op == ReqUpgrade) n_grant_s_convert++;
         else if (m.grant == MoesiS) n_grant_s_unique++;
         else n_grant_none++;
+        if (!dat_cur.unique_req) request = 0;
+        else if (m.op == ReqUpgrade) request = 2;
+        else request = 1;
+        n_grant_code[request][m.first_code]++;
       end
     end
+
+    // with the error flag the grant is not checked, so no pulse is expected
+    if (m.beats == 2'b11 && m.error != 2'b00 && grant_is_error(dat_cur.unique_req, m.first_code))
+      n_grant_flagged[dat_cur.unique_req]++;
     m.upgrade = 1'b0;
     if (m.beats == 2'b11) begin
       m.full_cycle = cyc;
@@ -1783,6 +1796,20 @@ module gl_mshr_tb;
           n_grant_none == 0 || n_differs_shared == 0 || n_differs_unique == 0 ||
           n_void_unique == 0 || n_void_convert == 0 || n_send_convert == 0)
         fail("grant run missed one of its cases");
+
+      // every grant that installs nothing, on both kinds of read
+      foreach (UnusableCodes[c]) begin
+        $display("grant code %0d taken: ReadShared %0d, ReadUnique %0d, converted upgrade %0d",
+                 UnusableCodes[c], n_grant_code[0][UnusableCodes[c]],
+                 n_grant_code[1][UnusableCodes[c]], n_grant_code[2][UnusableCodes[c]]);
+        if (n_grant_code[0][UnusableCodes[c]] == 0 || n_grant_code[1][UnusableCodes[c]] == 0)
+          fail($sformatf(
+               "grant run never took code %0d on a ReadShared and a ReadUnique", UnusableCodes[c]));
+      end
+      $display("bad grants with the error flag: ReadShared %0d, ReadUnique or converted %0d",
+               n_grant_flagged[0], n_grant_flagged[1]);
+      if (n_grant_flagged[0] == 0 || n_grant_flagged[1] == 0)
+        fail("grant run never sent a bad grant with the error flag");
     end
     if (inject_mode) begin
       $display("Comp for a read %0d, late CompData beats after it %0d",
