@@ -135,6 +135,27 @@ module gl_mshr_entry
     return valid && kind == TgtLoad && ld_kill_covers(id, kill.id, kill.younger);
   endfunction
 
+  function automatic tgt_list_t kill_list(tgt_list_t list, logic valid, gl_ld_kill_t kill);
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      if (kill_hits(valid, kill, list.tgt[t].kind, list.tgt[t].id)) list.dead[t] = 1'b1;
+    end
+    return list;
+  endfunction
+
+  // Each slot and the count get a mux of their own. Guarding the whole call instead
+  // built a mux of the whole list for every requester and MSHR.
+  function automatic tgt_list_t merge_list(tgt_list_t list, logic hit, logic [NumTgt-1:0] slot,
+                                           gl_tgt_t tgt, logic dead, logic [CntW-1:0] count);
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      if (hit && slot[t]) begin
+        list.tgt[t]  = tgt;
+        list.dead[t] = dead;
+      end
+    end
+    if (hit) list.count = count;
+    return list;
+  endfunction
+
   // STATE
   mshr_state_e [ NumMshr-1:0]               state_q;
   mshr_state_e [ NumMshr-1:0]               state_d;
@@ -153,6 +174,29 @@ module gl_mshr_entry
   logic        [PendIdxW-1:0]               pend_head_d;
   logic        [PendCntW-1:0]               pend_used_q;
   logic        [PendCntW-1:0]               pend_used_d;
+
+  // REQUESTER DECODE
+  // Each requester's slot and entry are decoded here once. Indexing the lists with them
+  // in every consumer built a wide mux per MSHR, queue entry and list copy.
+  logic        [  NumReq-1:0][  NumTgt-1:0] req_slot;
+  logic        [  NumReq-1:0][ NumMshr-1:0] req_to_mshr;
+  logic        [  NumReq-1:0][ NumPend-1:0] req_to_pend;
+  logic        [  NumReq-1:0]               req_dead;  // killed in its own cycle
+  logic        [  NumReq-1:0][    CntW-1:0] req_count;  // list length after the merge
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      req_dead[r]  = kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt_i[r].kind, req_tgt_i[r].id);
+      req_count[r] = CntW'(to_slot_i[r]) + 1'b1;
+      for (int unsigned t = 0; t < NumTgt; t++) req_slot[r][t] = to_slot_i[r] == SlotW'(t);
+      for (int unsigned i = 0; i < NumMshr; i++) begin
+        req_to_mshr[r][i] = to_mshr_i[r] && to_index_i[r] == IdxW'(i);
+      end
+      for (int unsigned q = 0; q < NumPend; q++) begin
+        req_to_pend[r][q] = to_pend_i[r] && PendIdxW'(to_index_i[r]) == PendIdxW'(q);
+      end
+    end
+  end
 
   // ENTRY STATUS
   always_comb begin
@@ -220,34 +264,24 @@ module gl_mshr_entry
   // PENDING-MISS QUEUE
   always_comb begin
     logic [PendCntW-1:0] num_new;
-    logic [PendIdxW-1:0] slot;
     pend_d  = pend_q;
     num_new = '0;
-    slot    = '0;
     for (int unsigned q = 0; q < NumPend; q++) begin
-      for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (kill_hits(
-                ld_kill_valid_i, ld_kill_i, pend_q[q].list.tgt[t].kind, pend_q[q].list.tgt[t].id
-            ))
-          pend_d[q].list.dead[t] = 1'b1;
-      end
+      pend_d[q].list = kill_list(pend_q[q].list, ld_kill_valid_i, ld_kill_i);
     end
 
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (to_pend_i[r]) begin
-        slot = PendIdxW'(to_index_i[r]);
-        if (to_fresh_i[r]) begin
-          pend_d[slot].line      = req_line_i[r];
-          pend_d[slot].op        = req_op_i[r];
-          pend_d[slot].upgrade   = req_upgrade_i[r];
-          pend_d[slot].utag      = req_utag_i[r];
-          pend_d[slot].list.dead = '0;
-          num_new                = num_new + 1'b1;
+      if (to_pend_i[r] && to_fresh_i[r]) num_new = num_new + 1'b1;
+      for (int unsigned q = 0; q < NumPend; q++) begin
+        if (req_to_pend[r][q] && to_fresh_i[r]) begin
+          pend_d[q].line      = req_line_i[r];
+          pend_d[q].op        = req_op_i[r];
+          pend_d[q].upgrade   = req_upgrade_i[r];
+          pend_d[q].utag      = req_utag_i[r];
+          pend_d[q].list.dead = '0;
         end
-        pend_d[slot].list.tgt[to_slot_i[r]] = req_tgt_i[r];
-        pend_d[slot].list.dead[to_slot_i[r]] =
-            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt_i[r].kind, req_tgt_i[r].id);
-        pend_d[slot].list.count = CntW'(to_slot_i[r]) + 1'b1;
+        pend_d[q].list = merge_list(pend_d[q].list, req_to_pend[r][q], req_slot[r], req_tgt_i[r],
+                                    req_dead[r], req_count[r]);
       end
     end
 
@@ -262,23 +296,22 @@ module gl_mshr_entry
   // QUEUE HEAD TAKING AN MSHR
   // The head is copied from its register with this cycle's kills and merges, so requests
   // merging into it do not pass through the queue's own next state.
-  miss_t head_miss;
+  logic  [NumPend-1:0] head_onehot;
+  miss_t               head_miss;
 
   always_comb begin
-    head_miss = pend_q[pend_head_q];
-    for (int unsigned t = 0; t < NumTgt; t++) begin
-      if (kill_hits(
-              ld_kill_valid_i, ld_kill_i, head_miss.list.tgt[t].kind, head_miss.list.tgt[t].id
-          ))
-        head_miss.list.dead[t] = 1'b1;
-    end
+    for (int unsigned q = 0; q < NumPend; q++) head_onehot[q] = pend_head_q == PendIdxW'(q);
+    head_miss      = pend_q[pend_head_q];
+    head_miss.list = kill_list(head_miss.list, ld_kill_valid_i, ld_kill_i);
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (to_pend_i[r] && PendIdxW'(to_index_i[r]) == pend_head_q) begin
-        head_miss.list.tgt[to_slot_i[r]] = req_tgt_i[r];
-        head_miss.list.dead[to_slot_i[r]] =
-            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt_i[r].kind, req_tgt_i[r].id);
-        head_miss.list.count = CntW'(to_slot_i[r]) + 1'b1;
-      end
+      head_miss.list = merge_list(
+        head_miss.list,
+        (req_to_pend[r] & head_onehot) != '0,
+        req_slot[r],
+        req_tgt_i[r],
+        req_dead[r],
+        req_count[r]
+      );
     end
   end
 
@@ -291,12 +324,7 @@ module gl_mshr_entry
     beat_d   = beat_q;
 
     for (int unsigned i = 0; i < NumMshr; i++) begin
-      for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (kill_hits(
-                ld_kill_valid_i, ld_kill_i, miss_q[i].list.tgt[t].kind, miss_q[i].list.tgt[t].id
-            ))
-          miss_d[i].list.dead[t] = 1'b1;
-      end
+      miss_d[i].list = kill_list(miss_q[i].list, ld_kill_valid_i, ld_kill_i);
 
       // A convert keeps the op of a request on REQ, because it must stay stable there;
       // the home answers an Upgrade from a non-holder with CompData anyway.
@@ -334,20 +362,16 @@ module gl_mshr_entry
       end
 
       for (int unsigned r = 0; r < NumReq; r++) begin
-        if (to_mshr_i[r] && to_index_i[r] == IdxW'(i)) begin
-          if (to_fresh_i[r]) begin
-            state_d[i]          = MsSend;
-            miss_d[i].line      = req_line_i[r];
-            miss_d[i].op        = req_op_i[r];
-            miss_d[i].upgrade   = req_upgrade_i[r];
-            miss_d[i].utag      = req_utag_i[r];
-            miss_d[i].list.dead = '0;
-          end
-          miss_d[i].list.tgt[to_slot_i[r]] = req_tgt_i[r];
-          miss_d[i].list.dead[to_slot_i[r]] =
-              kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt_i[r].kind, req_tgt_i[r].id);
-          miss_d[i].list.count = CntW'(to_slot_i[r]) + 1'b1;
+        if (req_to_mshr[r][i] && to_fresh_i[r]) begin
+          state_d[i]          = MsSend;
+          miss_d[i].line      = req_line_i[r];
+          miss_d[i].op        = req_op_i[r];
+          miss_d[i].upgrade   = req_upgrade_i[r];
+          miss_d[i].utag      = req_utag_i[r];
+          miss_d[i].list.dead = '0;
         end
+        miss_d[i].list = merge_list(miss_d[i].list, req_to_mshr[r][i], req_slot[r], req_tgt_i[r],
+                                    req_dead[r], req_count[r]);
       end
 
       if (state_d[i] == MsFree || state_d[i] == MsSend) begin
@@ -361,39 +385,47 @@ module gl_mshr_entry
   // A first beat or a voided read never meets an allocation or a queue head in its own MSHR,
   // so its list is built from the registered entry and this cycle's merges, off the
   // allocation path.
+  logic      [NumMshr-1:0] list_onehot;
+  tgt_list_t               beat_list;
+
   always_comb begin
-    beat_line_o  = miss_q[list_index_i].line;
-    beat_utag_o  = miss_q[list_index_i].utag;
-    beat_tgt_o   = miss_q[list_index_i].list.tgt;
-    beat_dead_o  = miss_q[list_index_i].list.dead;
-    beat_count_o = miss_q[list_index_i].list.count;
-    for (int unsigned t = 0; t < NumTgt; t++) begin
-      if (kill_hits(ld_kill_valid_i, ld_kill_i, beat_tgt_o[t].kind, beat_tgt_o[t].id))
-        beat_dead_o[t] = 1'b1;
-    end
+    for (int unsigned i = 0; i < NumMshr; i++) list_onehot[i] = list_index_i == IdxW'(i);
+    beat_line_o = miss_q[list_index_i].line;
+    beat_utag_o = miss_q[list_index_i].utag;
+    beat_list   = kill_list(miss_q[list_index_i].list, ld_kill_valid_i, ld_kill_i);
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (to_mshr_i[r] && to_index_i[r] == list_index_i) begin
-        beat_tgt_o[to_slot_i[r]] = req_tgt_i[r];
-        beat_dead_o[to_slot_i[r]] =
-            kill_hits(ld_kill_valid_i, ld_kill_i, req_tgt_i[r].kind, req_tgt_i[r].id);
-        beat_count_o = CntW'(to_slot_i[r]) + 1'b1;
-      end
+      beat_list = merge_list(
+        beat_list,
+        (req_to_mshr[r] & list_onehot) != '0,
+        req_slot[r],
+        req_tgt_i[r],
+        req_dead[r],
+        req_count[r]
+      );
     end
+    beat_tgt_o   = beat_list.tgt;
+    beat_dead_o  = beat_list.dead;
+    beat_count_o = beat_list.count;
   end
 
   // UPGRADE WAKES
   // Stores and the atomic on an upgrade wake once M is written.
+  logic                 done_installing;
+  gl_tgt_t [NumTgt-1:0] done_tgt;
+  logic    [  CntW-1:0] done_count;
+
   always_comb begin
-    st_wake_o  = '0;
-    amo_wake_o = 1'b0;
-    if (inst_done_i && state_q[inst_done_index_i] == MsInst) begin
+    done_installing = state_q[inst_done_index_i] == MsInst;
+    done_tgt        = miss_q[inst_done_index_i].list.tgt;
+    done_count      = miss_q[inst_done_index_i].list.count;
+    st_wake_o       = '0;
+    amo_wake_o      = 1'b0;
+    if (inst_done_i && done_installing && !inst_done_taken_i) begin
       for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (t < 32'(miss_q[inst_done_index_i].list.count)) begin
-          if (miss_q[inst_done_index_i].list.tgt[t].kind == TgtStore && !inst_done_taken_i &&
-              32'(miss_q[inst_done_index_i].list.tgt[t].id) < NumSt)
-            st_wake_o[miss_q[inst_done_index_i].list.tgt[t].id[StIdxW-1:0]] = 1'b1;
-          if (miss_q[inst_done_index_i].list.tgt[t].kind == TgtAmo && !inst_done_taken_i)
-            amo_wake_o = 1'b1;
+        if (t < 32'(done_count)) begin
+          if (done_tgt[t].kind == TgtStore && 32'(done_tgt[t].id) < NumSt)
+            st_wake_o[done_tgt[t].id[StIdxW-1:0]] = 1'b1;
+          if (done_tgt[t].kind == TgtAmo) amo_wake_o = 1'b1;
         end
       end
     end

@@ -162,8 +162,9 @@ module gl_mshr_fill
   logic      [NumFb-1:0][    CntW-1:0] count_d;
   logic      [NumFb-1:0][  NumTgt-1:0] done_q;  // answered
   logic      [NumFb-1:0][  NumTgt-1:0] done_d;
-  logic      [NumFb-1:0][  NumTgt-1:0] cover_q;  // covered by a mark, not yet answered
-  logic      [NumFb-1:0][  NumTgt-1:0] cover_d;
+  logic      [NumFb-1:0][  NumTgt-1:0] marked_q;  // reached by a mark, unmasked
+  logic      [NumFb-1:0][  NumTgt-1:0] marked_d;
+  logic      [NumFb-1:0][  NumTgt-1:0] cover_live;  // covered by a mark, not yet answered
   logic      [NumFb-1:0]               closed;  // past the last beat, or free
   logic      [NumFb-1:0]               leave;  // line visible to the state pipe or installed
   logic                                covering;
@@ -195,6 +196,7 @@ module gl_mshr_fill
   end
 
   // FILL ANSWERS
+  logic    [   NumFb-1:0][NumTgt-1:0] ans_data;  // live load target whose beat is in
   logic    [NumPipes-1:0][NumAns-1:0] ans_ready;
   logic    [NumPipes-1:0][NumAns-1:0] ans_taken_pipe;
   gl_tgt_t [  NumAns-1:0]             ans_tgt;
@@ -213,9 +215,9 @@ module gl_mshr_fill
         waiting = st_q[f] != FbFree && t < 32'(count_q[f]) && tgt_q[f][t].kind == TgtLoad &&
             !dead_q[f][t] && !done_q[f][t];
         if (waiting) answers_left[f] = 1'b1;
+        ans_data[f][t] = waiting && beat_q[f][tgt_q[f][t].offset[OffW-1]];
         for (int unsigned p = 0; p < NumPipes; p++) begin
-          ans_ready[p][f*NumTgt+t] = waiting && 32'(tgt_q[f][t].pipe) == p &&
-              beat_q[f][tgt_q[f][t].offset[OffW-1]] &&
+          ans_ready[p][f*NumTgt+t] = ans_data[f][t] && 32'(tgt_q[f][t].pipe) == p &&
               !kill_hits(ld_kill_valid_i, ld_kill_i, tgt_q[f][t].kind, tgt_q[f][t].id);
         end
       end
@@ -238,7 +240,7 @@ module gl_mshr_fill
       .fb_data_i      (data_q),
       .fb_err_i       (err_q),
       .taken_o        (ans_taken_pipe[p]),
-      .cover_i        (cover_q),
+      .cover_i        (cover_live),
       .closed_i       (closed),
       .mark_i         (notice_mark_i),
       .covered_o      (ans_covered[p]),
@@ -251,9 +253,19 @@ module gl_mshr_fill
   end
 
   // NEXT STATE
+  logic [NumReq-1:0]            merge_dead;  // merged target killed in its own cycle
+  logic [NumReq-1:0][NumFb-1:0] merge_to;
+
   always_comb begin
-    logic [FbIdxW-1:0] entry;
-    entry        = '0;
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      merge_dead[r] = kill_hits(ld_kill_valid_i, ld_kill_i, merge_tgt_i[r].kind, merge_tgt_i[r].id);
+      for (int unsigned f = 0; f < NumFb; f++) begin
+        merge_to[r][f] = merge_i[r] && FbIdxW'(merge_entry_i[r]) == FbIdxW'(f);
+      end
+    end
+  end
+
+  always_comb begin
     st_d         = st_q;
     line_d       = line_q;
     utag_d       = utag_q;
@@ -331,15 +343,19 @@ module gl_mshr_fill
       ack_hold_d[alloc_entry_o]   = 1'b0;
     end
 
+    // merges, one mux per slot
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (merge_i[r]) begin
-        entry = FbIdxW'(merge_entry_i[r]);
-        tgt_d[entry][merge_slot_i[r]] = merge_tgt_i[r];
-        dead_d[entry][merge_slot_i[r]] =
-            kill_hits(ld_kill_valid_i, ld_kill_i, merge_tgt_i[r].kind, merge_tgt_i[r].id);
-        count_d[entry] = CntW'(merge_slot_i[r]) + 1'b1;
+      for (int unsigned f = 0; f < NumFb; f++) begin
+        for (int unsigned t = 0; t < NumTgt; t++) begin
+          if (merge_to[r][f] && merge_slot_i[r] == SlotW'(t)) begin
+            tgt_d[f][t]  = merge_tgt_i[r];
+            dead_d[f][t] = merge_dead[r];
+          end
+        end
+        if (merge_to[r][f]) count_d[f] = CntW'(merge_slot_i[r]) + 1'b1;
       end
     end
+
     // A store or atomic target holds the CompAck until its install has granted it, so the
     // home sends no snoop for the line before. A failed line installs nothing.
     if (beat_valid_i && beat_last_i) begin
@@ -358,53 +374,67 @@ module gl_mshr_fill
   // meanwhile merge into the same cover.
   // An open line is left out, because it is in no way and the state pipe sees it in the
   // fill buffer only from the cycle after its last beat, so it cannot leave in this cycle.
+  // The cover is masked with the live targets when it is read, one cycle later than it
+  // would be on the register's input, which gives the same value and keeps the kill
+  // compare and the merges out of the register's path.
   always_comb begin
     for (int unsigned f = 0; f < NumFb; f++) begin
       closed[f] = st_q[f] != FbOpen;
       leave[f]  = st_q[f] != FbOpen && st_q[f] != FbFree;
       for (int unsigned t = 0; t < NumTgt; t++) begin
-        logic has_data;
-        has_data = st_d[f] != FbFree && t < 32'(count_d[f]) && tgt_d[f][t].kind == TgtLoad &&
-            !dead_d[f][t] && !done_d[f][t] && beat_d[f][tgt_d[f][t].offset[OffW-1]];
-        cover_d[f][t] = (cover_q[f][t] || (notice_mark_i && leave[f])) && has_data;
+        cover_live[f][t] = marked_q[f][t] && ans_data[f][t];
+        marked_d[f][t]   = cover_live[f][t] || (notice_mark_i && leave[f]);
       end
     end
   end
 
-  assign covering      = cover_q != '0 || ans_covered != '0;
+  assign covering      = cover_live != '0 || ans_covered != '0;
   assign notice_mark_o = notice_mark_i || (covering_q && !covering);
   assign notice_hold_o = covering;
 
   // WAKES
   // A failed line wakes its stores and atomic with the error in the cycle after its last
   // beat, from the registered list, so that targets merged with that beat are included.
-  logic              failed_q;
-  logic [FbIdxW-1:0] failed_entry_q;
-  logic              void_q;
-  logic [FbIdxW-1:0] void_entry_q;
+  logic                 failed_q;
+  logic    [FbIdxW-1:0] failed_entry_q;
+  logic                 void_q;
+  logic    [FbIdxW-1:0] void_entry_q;
+
+  gl_tgt_t [NumTgt-1:0] done_tgt;
+  gl_tgt_t [NumTgt-1:0] failed_tgt;
+  gl_tgt_t [NumTgt-1:0] void_tgt;
+  logic    [  CntW-1:0] done_count;
+  logic    [  CntW-1:0] failed_count;
+  logic    [  CntW-1:0] void_count;
+  logic                 done_wakes;
 
   always_comb begin
+    done_tgt       = tgt_q[inst_done_entry_i];
+    done_count     = count_q[inst_done_entry_i];
+    done_wakes     = inst_done_i && st_q[inst_done_entry_i] == FbInst && !inst_done_taken_i;
+    failed_tgt     = tgt_q[failed_entry_q];
+    failed_count   = count_q[failed_entry_q];
+    void_tgt       = tgt_q[void_entry_q];
+    void_count     = count_q[void_entry_q];
     st_wake_o      = '0;
     st_wake_err_o  = '0;
     amo_wake_o     = 1'b0;
     amo_wake_err_o = 1'b0;
     for (int unsigned t = 0; t < NumTgt; t++) begin
-      if (inst_done_i && st_q[inst_done_entry_i] == FbInst &&
-          t < 32'(count_q[inst_done_entry_i])) begin
-        if (tgt_q[inst_done_entry_i][t].kind == TgtStore && !inst_done_taken_i &&
-            32'(tgt_q[inst_done_entry_i][t].id) < NumSt)
-          st_wake_o[tgt_q[inst_done_entry_i][t].id[StIdxW-1:0]] = 1'b1;
-        if (tgt_q[inst_done_entry_i][t].kind == TgtAmo && !inst_done_taken_i) amo_wake_o = 1'b1;
+      if (done_wakes && t < 32'(done_count)) begin
+        if (done_tgt[t].kind == TgtStore && 32'(done_tgt[t].id) < NumSt)
+          st_wake_o[done_tgt[t].id[StIdxW-1:0]] = 1'b1;
+        if (done_tgt[t].kind == TgtAmo) amo_wake_o = 1'b1;
       end
-      if (failed_q && t < 32'(count_q[failed_entry_q])) begin
-        if (tgt_q[failed_entry_q][t].kind == TgtStore && 32'(tgt_q[failed_entry_q][t].id) < NumSt)
-          st_wake_err_o[tgt_q[failed_entry_q][t].id[StIdxW-1:0]] = 1'b1;
-        if (tgt_q[failed_entry_q][t].kind == TgtAmo) amo_wake_err_o = 1'b1;
+      if (failed_q && t < 32'(failed_count)) begin
+        if (failed_tgt[t].kind == TgtStore && 32'(failed_tgt[t].id) < NumSt)
+          st_wake_err_o[failed_tgt[t].id[StIdxW-1:0]] = 1'b1;
+        if (failed_tgt[t].kind == TgtAmo) amo_wake_err_o = 1'b1;
       end
-      if (void_q && t < 32'(count_q[void_entry_q])) begin
-        if (tgt_q[void_entry_q][t].kind == TgtStore && 32'(tgt_q[void_entry_q][t].id) < NumSt)
-          st_wake_o[tgt_q[void_entry_q][t].id[StIdxW-1:0]] = 1'b1;
-        if (tgt_q[void_entry_q][t].kind == TgtAmo) amo_wake_o = 1'b1;
+      if (void_q && t < 32'(void_count)) begin
+        if (void_tgt[t].kind == TgtStore && 32'(void_tgt[t].id) < NumSt)
+          st_wake_o[void_tgt[t].id[StIdxW-1:0]] = 1'b1;
+        if (void_tgt[t].kind == TgtAmo) amo_wake_o = 1'b1;
       end
     end
   end
@@ -423,7 +453,7 @@ module gl_mshr_fill
       ack_q          <= '0;
       ack_hold_q     <= '0;
       done_q         <= '0;
-      cover_q        <= '0;
+      marked_q       <= '0;
       covering_q     <= 1'b0;
     end else begin
       st_q           <= st_d;
@@ -437,7 +467,7 @@ module gl_mshr_fill
       ack_q          <= ack_d;
       ack_hold_q     <= ack_hold_d;
       done_q         <= done_d;
-      cover_q        <= cover_d;
+      marked_q       <= marked_d;
       covering_q     <= covering;
     end
   end
@@ -525,7 +555,7 @@ module gl_mshr_fill
   assert property (failed_q |-> st_q[failed_entry_q] == FbDrain && ack_q[failed_entry_q]);
   // only a mark adds covered targets
   a_cover_from_mark :
-  assert property (!notice_mark_i |=> (cover_q & ~$past(cover_q)) == '0);
+  assert property (!notice_mark_i |=> (cover_live & ~$past(cover_live)) == '0);
 `endif
 
 endmodule
