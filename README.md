@@ -453,7 +453,8 @@ here. Cover points that no test reaches yet are listed with their reasons in
 
 | item | reason |
 |---|---|
-| `top_large_grant_unusable` and `top_small_grant_unusable` fail | A CompData that grants I (code 0) to a ReadShared gets no CompAck, and the loads waiting on it are never answered, so the cache waits for good after this home error. The protocol chapter, section "Grant checks", takes such a CompData, installs nothing and answers the loads. The codes O, 5, 6 and 7 and the rounds with the error flag are not reached. |
+| `top_large_grant_unusable` and `top_small_grant_unusable` fail | After every round the test expects the home's directory to list the line in I. In the store and AMO rounds the woken target sends a second ReadUnique, as the protocol chapter, section "Grant checks", requires, so the home lists the line in E. The load rounds and the rounds with the error flag pass, and every load, store and atomic completes. |
+| `fab_proto_dat_grant` fails | The fabric port's unit test expects a CompData that grants O to be dropped with a protocol error. The interface chapter, section "Flit fields", has the fabric port pass every CompData to the MSHRs, which check the grant. |
 | `mshr_starve_large` fails with coverage counters | It passes in an image without counters. With them (seed 8, cycle 18778) the testbench sees MSHR view 9 show a line that holds no MSHR, a second read of that line, and a miss file that does not drain. The counters change the random start values of the flops that reset leaves alone, so an unreset flop or a testbench race is suspected. It has not been found. |
 | Five cover points are never hit | SnpShared and SnpUnique meeting a read that waits for its CompData need an order of home messages that no test arranges. The three points of a snoop meeting a converted Upgrade are believed unreachable, because the home sends no snoop for a line while this cache's transaction on it is open, but this was not proved. `make coverage` names each point it did not see. |
 | One lock per line across the store buffer's and the atomic unit's slots is not proved formally | The assertion `a_one_lock_owner` checks it in every simulation. A proof needs a harness of the state pipe's lock compare, which was not written. |
