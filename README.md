@@ -243,8 +243,8 @@ Each unit alone, from `make synth-units`, beside the state it must hold:
 | `gl_tag_arr` | small | 53,038 | 7,298 | 6,592 + 704 | 4 | 12,901 | +605.2 | 1,432 / 325 |
 | `gl_data_arr` | large | 12,072 | 567 | 0 + 512 | 32 | 23,279 | +436.7 | 219 / 26 |
 | `gl_data_arr` | small | 7,998 | 537 | 0 + 512 | 16 | 11,885 | +481.7 | 160 / 18 |
-| `gl_mshr` | large | not finished | | 8,924 | | | | more than 3,600 |
-| `gl_mshr` | small | 39,345 | 4,069 | 3,728 | 0 | 4,968 | +261.3 | 961 / 235 |
+| `gl_mshr` | large | 111,653 | 9,736 | 8,924 | 0 | 13,362 | -22.5 | 1,736 / 952 |
+| `gl_mshr` | small | 39,414 | 4,075 | 3,728 | 0 | 4,968 | +278.0 | 596 / 234 |
 | `gl_coh` | large | 52,924 | 6,295 | 4,920 | 0 | 6,642 | -4.2 | 678 / 121 |
 | `gl_coh` | small | 31,285 | 4,599 | 3,444 | 0 | 4,218 | +262.6 | 344 / 75 |
 | `gl_fab` | large | 16,502 | 3,253 | 2,760 | 0 | 2,364 | +1165.9 | 217 / 22 |
@@ -268,9 +268,19 @@ Each unit alone, from `make synth-units`, beside the state it must hold:
   bits and 31 each of 3,072 and 1,024 bits, about 274,000 mux bits in the
   coarse netlist. The writes are now decoded to one enable per set and way,
   and no mux of the whole array is left.
-- `gl_mshr` alone did not finish within the unit time-out of an hour. Flat,
-  ABC got 106,696 gates, and under this load it did not map them in time.
-  In the hierarchical small build its five modules are 38,277 cells.
+- `gl_mshr` was synthesized again on revision 07ea989
+  (`make synth-unit-mshr-large` and `make synth-unit-mshr-small`). Before
+  it, the large build did not finish within the unit time-out of an hour.
+  The merges into the MSHRs, the queue and the fill buffer now write each
+  target slot through a mux of its own, from one decode of each requester's
+  entry and slot, instead of a mux of the whole entry per requester. The
+  fill buffer's cover register no longer waits for the kill compare and the
+  merges, because the live-target mask is applied when it is read.
+- `gl_mshr` alone fails by 22.5 ps in the large build, at one endpoint, on a
+  path from `miss_req_i` to `perm_res_o` through the allocation, where the
+  permission miss is decided after the loads of the same cycle (1,064 ps of
+  logic between two unit ports). The worst path into a register starts at
+  `ld_kill_i` and ends at a load pipe's answer register (+93.9 ps).
 - The load pipe's tag compare, forwarding merge and response buffer are
   about 7,000 cells per pipe. The store buffer's forwarding reads a 64-bit
   word of every entry for each pipe, and most of the tag array's logic is the
@@ -463,7 +473,7 @@ here. Cover points that no test reaches yet are listed with their reasons in
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
 | The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, but the large build was not synthesized again. |
 | The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged, so the released RTL has no synthesis or timing figures of its own. |
-| `gl_mshr` alone has no synthesis figures in the large build | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
+| `gl_mshr` alone fails setup by 22.5 ps in the large build | Taken on revision 07ea989 with `make synth-unit-mshr-large`. The failing path runs from `miss_req_i` through the allocation to `perm_res_o`, 1,064 ps of logic between two unit ports. |
 | Layout covers one unit, and the netlist simulations are not built | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small build has been run (it passes). The other units, with their macros, the top-level test on the synthesized netlist and the simulation from X have not been run. The reset is a false path in layout too, so its recovery and removal are not timed. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
