@@ -170,7 +170,7 @@ model-protocol3:
 # set in formal/mshr.sby. The m28 proof is the equivalence of the flush
 # walker with the mutant of that row of the mutant table, applied to a copy.
 SBY            ?= sby
-FORMAL_PROOFS  := mshr st_buf credit fab fifo eb
+FORMAL_PROOFS  := mshr st_buf coh_lock credit fab fifo eb
 FORMAL_RUNS    := $(FORMAL_PROOFS) m28
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 900

@@ -69,6 +69,15 @@ module gl_formal_tb #(
       .rst_ni(rst_n),
       .stim_i(stim)
     );
+  end else if (Harness == "coh_lock") begin : g_coh_lock
+    gl_formal_coh_lock #(
+      .NumSt(Depth),
+      .StimW(StimW)
+    ) u_harness (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .stim_i(stim)
+    );
   end else begin : g_unknown
     $error("unknown harness");
   end
