@@ -22,6 +22,8 @@ HARNESS_mshr := gl_formal_mshr.sv
 HARNESS_fab  := gl_formal_fab.sv
 HARNESS_st_buf := gl_formal_st_buf.sv
 HARNESS_coh_lock := gl_formal_coh_lock.sv
+RTL_coh_lock_large := $(RTL_coh_lock)
+HARNESS_coh_lock_large := $(HARNESS_coh_lock)
 HARNESS_eb     := gl_formal_order.sv gl_formal_eb.sv
 HARNESS_fifo   := gl_formal_order.sv gl_formal_fifo.sv
 HARNESS_credit := gl_formal_order.sv gl_formal_credit.sv
@@ -30,6 +32,7 @@ HARNESS_credit := gl_formal_order.sv gl_formal_credit.sv
 # break the unit's own assertions on its neighbours, so they are left out of
 # that build. The harness asserts the one-owner property itself.
 DEFINES_coh_lock := +define+SYNTHESIS
+DEFINES_coh_lock_large := $(DEFINES_coh_lock)
 
 SOURCES := $(addprefix $(ROOT)/rtl/,$(RTL_$(HARNESS))) \
   $(addprefix $(CURDIR)/,gl_formal_source.sv $(HARNESS_$(HARNESS)) gl_formal_tb.sv)

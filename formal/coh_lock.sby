@@ -1,5 +1,6 @@
 [tasks]
 small
+large
 
 [options]
 mode prove
@@ -7,10 +8,11 @@ depth 4
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL gl_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv gl_coh_pkg.sv gl_coh_admit.sv gl_coh_lookup.sv gl_coh_maint.sv gl_coh_decide.sv gl_coh_write.sv gl_coh_buf.sv gl_coh_track.sv gl_coh_notice.sv gl_coh_result.sv gl_coh.sv gl_formal_coh_lock.sv --top gl_formal_coh_lock
+small: read_slang -D FORMAL gl_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv gl_coh_pkg.sv gl_coh_admit.sv gl_coh_lookup.sv gl_coh_maint.sv gl_coh_decide.sv gl_coh_write.sv gl_coh_buf.sv gl_coh_track.sv gl_coh_notice.sv gl_coh_result.sv gl_coh.sv gl_formal_coh_lock.sv --top gl_formal_coh_lock
+large: read_slang -D FORMAL gl_pkg.sv gl_eb.sv gl_fifo.sv gl_prio_arb.sv gl_coh_pkg.sv gl_coh_admit.sv gl_coh_lookup.sv gl_coh_maint.sv gl_coh_decide.sv gl_coh_write.sv gl_coh_buf.sv gl_coh_track.sv gl_coh_notice.sv gl_coh_result.sv gl_coh.sv gl_formal_coh_lock.sv -G LargeBuild=1 --top gl_formal_coh_lock
 prep -flatten -top gl_formal_coh_lock
 
 [files]

@@ -4,14 +4,15 @@ module gl_formal_coh_lock
   import gl_coh_pkg::*;
 #(
   parameter int unsigned NumSt = 4,
-  parameter int unsigned StimW = 256
+  parameter bit LargeBuild = 1'b0,
+  parameter int unsigned StimW = 512
 ) (
   input logic             clk_i,
   input logic             rst_ni,
   input logic [StimW-1:0] stim_i
 );
 
-  localparam gl_cfg_t Cfg = GlCfgSmall;
+  localparam gl_cfg_t Cfg = LargeBuild ? GlCfgLarge : GlCfgSmall;
   localparam int unsigned NumPipes = Cfg.NumLdPipes;
   localparam int unsigned NumWays = Cfg.NumWays;
   localparam int unsigned NumMshr = Cfg.NumMshr;
@@ -24,6 +25,7 @@ module gl_formal_coh_lock
   localparam int unsigned NarrowW = 2;
   localparam int unsigned TgtW = $clog2(NumSt + 1);
   localparam int unsigned AmoTgt = NumSt;  // target number of the atomic unit
+  localparam int unsigned NumUpg = 4;  // upgrades between the install channel and their end
   localparam int unsigned RmwSlot = NumStLocks;
   localparam int unsigned HoldSlot = NumStLocks + 1;
 
@@ -34,10 +36,10 @@ module gl_formal_coh_lock
   localparam int unsigned AtChan = AtFill + 2 + FbW + TgtW + NarrowW + 4 * NumFb;
   localparam int unsigned AtSnoop = AtChan + 3 + FbW + TgtW + MshrW + NarrowW + 3;
   localparam int unsigned AtTags = AtSnoop + 1 + 2 + SnpIdW + NarrowW;
-  localparam int unsigned AtMshr = AtTags + NumWays * (1 + 3 + 3) + PlruW;
-  localparam int unsigned AtMisc = AtMshr + NumMshr * (4 + NarrowW);
+  localparam int unsigned AtMshr = AtTags + NumWays * (1 + 3 + 4) + PlruW;
+  localparam int unsigned AtMisc = AtMshr + NumMshr * (5 + NarrowW);
   localparam int unsigned AtWake = AtMisc + 12 + CohReqCountW + 2 + TxnW + NumPipes;
-  localparam int unsigned StimUsed = AtWake + 8;
+  localparam int unsigned StimUsed = AtWake + 10;
 
   if (StimW < StimUsed) begin : g_stim_check
     $error("gl_formal_coh_lock needs StimW of at least %0d", StimUsed);
@@ -201,20 +203,20 @@ module gl_formal_coh_lock
     UpgInstall
   } upg_phase_e;
 
-  upg_phase_e                upg_q;
-  gl_perm_tgt_t              upg_perm_q;
-  logic          [MshrW-1:0] upg_index_q;
+  upg_phase_e    [NumUpg-1:0]            upg_q;
+  gl_perm_tgt_t  [NumUpg-1:0]            upg_perm_q;
+  logic          [NumUpg-1:0][MshrW-1:0] upg_index_q;
 
-  logic                      chan_valid;
-  gl_install_t               chan;
-  logic                      inst_stop;
-  logic                      inst_done;
-  gl_inst_kind_e             inst_done_kind;
-  logic          [MshrW-1:0] inst_done_index;
-  logic                      inst_done_taken;
+  logic                                  chan_valid;
+  gl_install_t                           chan;
+  logic                                  inst_stop;
+  logic                                  inst_done;
+  gl_inst_kind_e                         inst_done_kind;
+  logic          [ MshrW-1:0]            inst_done_index;
+  logic                                  inst_done_taken;
 
   // targets shown on a fill buffer line or an upgrade
-  logic          [  NumSt:0] shown;
+  logic          [   NumSt:0]            shown;
 
   function automatic logic [TgtW-1:0] perm_target(gl_perm_tgt_t perm);
     return perm.amo ? TgtW'(AmoTgt) : TgtW'(perm.entry[IdxW-1:0]);
@@ -225,7 +227,9 @@ module gl_formal_coh_lock
     for (int unsigned e = 0; e < NumFb; e++) begin
       if (fb_phase_q[e] != FbFree && fb_perm_q[e].valid) shown[perm_target(fb_perm_q[e])] = 1'b1;
     end
-    if (upg_q != UpgFree && upg_perm_q.valid) shown[perm_target(upg_perm_q)] = 1'b1;
+    for (int unsigned u = 0; u < NumUpg; u++) begin
+      if (upg_q[u] != UpgFree && upg_perm_q[u].valid) shown[perm_target(upg_perm_q[u])] = 1'b1;
+    end
   end
 
   // a waiting target that is shown nowhere, and its line
@@ -255,7 +259,7 @@ module gl_formal_coh_lock
   logic            alloc;
   logic            alloc_attach;
 
-  assign alloc_fb = stim_i[AtFill+2+:FbW];
+  assign alloc_fb = FbW'(32'(stim_i[AtFill+2+:FbW]) % NumFb);
   assign alloc_target = stim_i[AtFill+2+FbW+:TgtW];
   assign alloc = stim_i[AtFill] && fb_phase_q[alloc_fb] == FbFree;
   assign alloc_attach = stim_i[AtFill+1] && target_free(alloc_target);
@@ -271,11 +275,26 @@ module gl_formal_coh_lock
   logic                   offer_attach;
 
   assign offer_upgrade = stim_i[AtChan+1];
-  assign offer_fb = stim_i[AtChan+3+:FbW];
+  assign offer_fb = FbW'(32'(stim_i[AtChan+3+:FbW]) % NumFb);
   assign offer_target = stim_i[AtChan+3+FbW+:TgtW];
   always_comb begin
     offer_attach = stim_i[AtChan+2] && target_free(offer_target);
     if (alloc && alloc_attach && alloc_target == offer_target) offer_attach = 1'b0;
+  end
+
+  // a new upgrade takes the first free slot and an MSHR that no other holds
+  logic [NumUpg-1:0] upg_take;
+  logic              upg_room;
+
+  always_comb begin
+    upg_take = '0;
+    upg_room = 1'b1;
+    for (int unsigned u = 0; u < NumUpg; u++) begin
+      if (upg_q[u] == UpgFree && upg_take == '0) upg_take[u] = 1'b1;
+      if (upg_q[u] != UpgFree && upg_index_q[u] == stim_i[AtChan+3+FbW+TgtW+:MshrW])
+        upg_room = 1'b0;
+    end
+    if (upg_take == '0) upg_room = 1'b0;
   end
 
   always_comb begin
@@ -289,7 +308,7 @@ module gl_formal_coh_lock
         free_chan.line  = narrow_line(fb_line_q[offer_fb]);
         free_chan.grant = free_state(stim_i[AtChan+3+FbW+TgtW+MshrW+NarrowW+:3]);
       end else begin
-        free_chan_valid = upg_q == UpgFree;
+        free_chan_valid = upg_room;
         free_chan.kind  = InstUpgrade;
         free_chan.index = stim_i[AtChan+3+FbW+TgtW+:MshrW];
         free_chan.grant = MoesiM;
@@ -363,9 +382,9 @@ module gl_formal_coh_lock
     snoop.snp_id = stim_i[AtSnoop+3+:SnpIdW];
     snoop.line   = narrow_line(stim_i[AtSnoop+3+SnpIdW+:NarrowW]);
     for (int unsigned w = 0; w < NumWays; w++) begin
-      tag_row[w]   = TagW'(stim_i[AtTags+7*w]);
-      state_row[w] = free_state(stim_i[AtTags+7*w+1+:3]);
-      owing_row[w] = rare(stim_i[AtTags+7*w+4+:3]);
+      tag_row[w]   = TagW'(stim_i[AtTags+8*w]);
+      state_row[w] = free_state(stim_i[AtTags+8*w+1+:3]);
+      owing_row[w] = &stim_i[AtTags+8*w+4+:4];
     end
     for (int unsigned e = 0; e < NumFb; e++) begin
       fb_valid[e] = fb_phase_q[e] != FbFree;
@@ -374,9 +393,9 @@ module gl_formal_coh_lock
       fb_perm[e]  = fb_phase_q[e] != FbFree ? fb_perm_q[e] : '0;
     end
     for (int unsigned m = 0; m < NumMshr; m++) begin
-      mshr_valid[m]   = rare(stim_i[AtMshr+(4+NarrowW)*m+:3]);
-      mshr_upgrade[m] = stim_i[AtMshr+(4+NarrowW)*m+3];
-      mshr_line[m]    = narrow_line(stim_i[AtMshr+(4+NarrowW)*m+4+:NarrowW]);
+      mshr_valid[m]   = &stim_i[AtMshr+(5+NarrowW)*m+:4];
+      mshr_upgrade[m] = stim_i[AtMshr+(5+NarrowW)*m+4];
+      mshr_line[m]    = narrow_line(stim_i[AtMshr+(5+NarrowW)*m+5+:NarrowW]);
     end
     wb_flit     = '0;
     wb_flit.op  = gl_rsp_in_op_e'(stim_i[AtMisc+12+CohReqCountW+:2]);
@@ -524,7 +543,7 @@ module gl_formal_coh_lock
     .plru_fill_set_o    (plru_fill_set),
     .plru_fill_way_o    (plru_fill_way),
     .plru_set_o         (plru_set),
-    .plru_bits_i        (stim_i[AtTags+7*NumWays+:PlruW]),
+    .plru_bits_i        (stim_i[AtTags+8*NumWays+:PlruW]),
     .coh_state_set_o    (coh_state_set),
     .coh_state_row_i    (state_row),
     .coh_owing_row_i    (owing_row),
@@ -597,7 +616,10 @@ module gl_formal_coh_lock
         done_bad = 32'(inst_done_index) >= NumFb
                    || fb_phase_q[inst_done_index[FbW-1:0]] != FbInstall;
       end else begin
-        done_bad = upg_q != UpgInstall || inst_done_index != upg_index_q;
+        done_bad = 1'b1;
+        for (int unsigned u = 0; u < NumUpg; u++) begin
+          if (upg_q[u] == UpgInstall && upg_index_q[u] == inst_done_index) done_bad = 1'b0;
+        end
       end
     end
   end
@@ -679,8 +701,8 @@ module gl_formal_coh_lock
   logic hold_close;
   logic wake_amo;
 
-  assign amo_release = rmw_q && stim_i[AtAmo+1];
-  assign hold_close  = hold_q && stim_i[AtAmo+2];
+  assign amo_release = rmw_q && stim_i[AtAmo+1] && stim_i[AtWake+8];
+  assign hold_close  = hold_q && stim_i[AtAmo+2] && stim_i[AtWake+9];
 
   always_comb begin
     wake_amo = rare(stim_i[AtWake+3+:3]) && target_free(TgtW'(AmoTgt));
@@ -746,7 +768,7 @@ module gl_formal_coh_lock
       fb_phase_q       <= {NumFb{FbFree}};
       fb_line_q        <= '0;
       fb_perm_q        <= '0;
-      upg_q            <= UpgFree;
+      upg_q            <= {NumUpg{UpgFree}};
       upg_perm_q       <= '0;
       upg_index_q      <= '0;
       chan_held_q      <= 1'b0;
@@ -770,21 +792,32 @@ module gl_formal_coh_lock
         if (free_chan.kind == InstFill) begin
           fb_phase_q[free_chan.index[FbW-1:0]] <= FbOffered;
         end else begin
-          upg_q       <= UpgOffered;
-          upg_perm_q  <= free_chan.perm;
-          upg_index_q <= free_chan.index;
+          for (int unsigned u = 0; u < NumUpg; u++) begin
+            if (upg_take[u]) begin
+              upg_q[u]       <= UpgOffered;
+              upg_perm_q[u]  <= free_chan.perm;
+              upg_index_q[u] <= free_chan.index;
+            end
+          end
         end
       end
 
       if (chan_fire) begin
         if (chan.kind == InstFill) fb_phase_q[chan.index[FbW-1:0]] <= FbInstall;
-        else upg_q <= UpgInstall;
+        for (int unsigned u = 0; u < NumUpg; u++) begin
+          if (chan.kind == InstUpgrade && (chan_held_q ? upg_q[u] == UpgOffered : upg_take[u]))
+            upg_q[u] <= UpgInstall;
+        end
       end
 
       // the fill buffer line frees in the cycle after inst_done_o
       if (inst_done) begin
         if (inst_done_kind == InstFill) fb_phase_q[inst_done_index[FbW-1:0]] <= FbFree;
-        else upg_q <= UpgFree;
+        for (int unsigned u = 0; u < NumUpg; u++) begin
+          if (inst_done_kind == InstUpgrade && upg_q[u] == UpgInstall
+              && upg_index_q[u] == inst_done_index)
+            upg_q[u] <= UpgFree;
+        end
       end
     end
   end
@@ -881,8 +914,9 @@ module gl_formal_coh_lock
     logic [NumFb-1:0] fills;
     logic [NumSt:0] ops;
     logic [NumFb-1:0] passes;
-    logic upgrades;
+    logic [NumUpg-1:0] upgrades;
     logic store_passes;
+    int unsigned offered;
     owner_bad = 1'b0;
     shown_bad = 1'b0;
     fill_bad  = 1'b0;
@@ -929,11 +963,13 @@ module gl_formal_coh_lock
         if (fb_line_q[e] != target_line(perm_target(fb_perm_q[e]))) shown_bad = 1'b1;
       end
     end
-    if (upg_q != UpgFree && upg_perm_q.valid) begin
-      if (!upg_perm_q.amo && 32'(upg_perm_q.entry) >= NumSt) shown_bad = 1'b1;
-      if (upg_perm_q.amo && upg_perm_q.entry != '0) shown_bad = 1'b1;
-      if (seen[perm_target(upg_perm_q)]) shown_bad = 1'b1;
-      seen[perm_target(upg_perm_q)] = 1'b1;
+    for (int unsigned u = 0; u < NumUpg; u++) begin
+      if (upg_q[u] != UpgFree && upg_perm_q[u].valid) begin
+        if (!upg_perm_q[u].amo && 32'(upg_perm_q[u].entry) >= NumSt) shown_bad = 1'b1;
+        if (upg_perm_q[u].amo && upg_perm_q[u].entry != '0) shown_bad = 1'b1;
+        if (seen[perm_target(upg_perm_q[u])]) shown_bad = 1'b1;
+        seen[perm_target(upg_perm_q[u])] = 1'b1;
+      end
     end
     for (int unsigned t = 0; t <= NumSt; t++) begin
       if (seen[t] && !(t == AmoTgt ? amo_q == AmoWaiting : ent_q[t] == EntWaiting))
@@ -978,7 +1014,7 @@ module gl_formal_coh_lock
     // store and atomic ops and granting passes in the pipe
     ops          = '0;
     passes       = '0;
-    upgrades     = 1'b0;
+    upgrades     = '0;
     store_passes = 1'b0;
     for (int unsigned x = 0; x < NumStages; x++) begin
       if (stage_valid[x] && stage_kind[x] == OpStore) begin
@@ -1004,8 +1040,18 @@ module gl_formal_coh_lock
         passes[stage_index[x][FbW-1:0]] = 1'b1;
       end
       if (stage_valid[x] && stage_kind[x] == OpUpgrade) begin
-        if (upg_q != UpgInstall || stage_index[x] != upg_index_q || upgrades) pipe_bad = 1'b1;
-        upgrades = 1'b1;
+        logic matched;
+        matched = 1'b0;
+        for (int unsigned u = 0; u < NumUpg; u++) begin
+          if (upg_q[u] == UpgInstall && upg_index_q[u] == stage_index[x]) begin
+            matched = 1'b1;
+            if (upgrades[u]) pipe_bad = 1'b1;
+            if ((upg_perm_q[u].valid || stage_perm[x].valid) && upg_perm_q[u] != stage_perm[x])
+              pipe_bad = 1'b1;
+            upgrades[u] = 1'b1;
+          end
+        end
+        if (!matched) pipe_bad = 1'b1;
       end
       if (stage_valid[x] && stage_perm[x].valid && stage_kind[x] != OpFillDone
           && stage_kind[x] != OpUpgrade)
@@ -1024,8 +1070,6 @@ module gl_formal_coh_lock
             && (32'(stage_index[x]) >= NumFb || fb_phase_q[stage_index[x][FbW-1:0]] != FbInstall
                 || fb_perm_q[stage_index[x][FbW-1:0]] != stage_perm[x]))
           pipe_bad = 1'b1;
-        if (stage_kind[x] == OpUpgrade && (upg_q != UpgInstall || upg_perm_q != stage_perm[x]))
-          pipe_bad = 1'b1;
       end
     end
     for (int unsigned e = 0; e < NumFb; e++) begin
@@ -1038,8 +1082,21 @@ module gl_formal_coh_lock
                && chan_held_data_q.index == MshrW'(e)))
         chan_bad = 1'b1;
     end
-    if (upg_q == UpgOffered && !(chan_held_q && chan_held_data_q.kind == InstUpgrade))
-      chan_bad = 1'b1;
+    offered = 0;
+    for (int unsigned u = 0; u < NumUpg; u++) begin
+      if (upg_q[u] == UpgOffered) begin
+        offered++;
+        if (!(chan_held_q && chan_held_data_q.kind == InstUpgrade
+              && chan_held_data_q.perm == upg_perm_q[u]
+              && chan_held_data_q.index == upg_index_q[u]))
+          chan_bad = 1'b1;
+      end
+      if (upg_q[u] > UpgInstall) chan_bad = 1'b1;
+      for (int unsigned v = u + 1; v < NumUpg; v++) begin
+        if (upg_q[u] != UpgFree && upg_q[v] != UpgFree && upg_index_q[u] == upg_index_q[v])
+          chan_bad = 1'b1;
+      end
+    end
     if (chan_held_q) begin
       if (chan_held_data_q.kind == InstFill) begin
         if (32'(chan_held_data_q.index) >= NumFb
@@ -1048,8 +1105,7 @@ module gl_formal_coh_lock
                 fb_line_q[chan_held_data_q.index[FbW-1:0]]
             ) || chan_held_data_q.perm != '0)
           chan_bad = 1'b1;
-      end else if (upg_q != UpgOffered || chan_held_data_q.perm != upg_perm_q
-                   || chan_held_data_q.index != upg_index_q) begin
+      end else if (offered != 1) begin
         chan_bad = 1'b1;
       end
     end
@@ -1153,6 +1209,13 @@ module gl_formal_coh_lock
   int unsigned store_installs;
   int unsigned amo_installs;
   int unsigned both_locked;
+  int unsigned two_upgrades;
+  int unsigned upgrades_taken;
+
+  always_comb begin
+    upgrades_taken = 0;
+    for (int unsigned u = 0; u < NumUpg; u++) upgrades_taken += 32'(upg_q[u] == UpgInstall);
+  end
 
   initial begin
     amo_retried_by_store = 0;
@@ -1160,6 +1223,7 @@ module gl_formal_coh_lock
     store_installs       = 0;
     amo_installs         = 0;
     both_locked          = 0;
+    two_upgrades         = 0;
   end
 
   always @(posedge clk_i) begin
@@ -1172,6 +1236,7 @@ module gl_formal_coh_lock
       if (st_grant && st_res.install) store_installs <= store_installs + 1;
       if (amo_grant && amo_res.install) amo_installs <= amo_installs + 1;
       if (slot_valid_q != '0 && rmw_q) both_locked <= both_locked + 1;
+      if (upgrades_taken >= 2) two_upgrades <= two_upgrades + 1;
     end
   end
 
@@ -1180,11 +1245,13 @@ module gl_formal_coh_lock
              store_retried_by_amo);
     $display("%m: %0d store and %0d atomic install grants, %0d cycles with both locked",
              store_installs, amo_installs, both_locked);
+    $display("%m: %0d cycles with two or more upgrades taken", two_upgrades);
     if (amo_retried_by_store == 0 || store_retried_by_amo == 0)
       $error("no op was retried on the other owner's lock");
     if (store_installs == 0 || amo_installs == 0)
       $error("a store or atomic install grant is missing");
     if (both_locked == 0) $error("the two owners never held locks at once");
+    if (two_upgrades == 0) $error("two upgrades were never taken at once");
   end
 `endif
 

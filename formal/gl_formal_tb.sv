@@ -69,10 +69,11 @@ module gl_formal_tb #(
       .rst_ni(rst_n),
       .stim_i(stim)
     );
-  end else if (Harness == "coh_lock") begin : g_coh_lock
+  end else if (Harness == "coh_lock" || Harness == "coh_lock_large") begin : g_coh_lock
     gl_formal_coh_lock #(
-      .NumSt(Depth),
-      .StimW(StimW)
+      .NumSt     (Depth),
+      .LargeBuild(Harness == "coh_lock_large"),
+      .StimW     (StimW)
     ) u_harness (
       .clk_i (clk),
       .rst_ni(rst_n),
