@@ -48,8 +48,8 @@ build: $(BIN)
 $(BIN): $(SOURCES) Makefile
 	mkdir -p $(OUT)/$(BUILD)
 	cd $(OUT)/$(BUILD) && verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
-	  --x-assign unique --x-initial unique --top-module gl_formal_tb \
-	  $(DEFINES_$(HARNESS)) -GHarness='"$(HARNESS)"' -GDepth=$(DEPTH) -GMaxCredits=$(CREDITS) -GCycles=$(CYCLES) \
+	  --x-assign unique --x-initial unique --top-module gl_formal_tb $(DEFINES_$(HARNESS)) \
+	  -GHarness='"$(HARNESS)"' -GDepth=$(DEPTH) -GMaxCredits=$(CREDITS) -GCycles=$(CYCLES) \
 	  --Mdir $(OUT)/$(BUILD)/obj -o $(BIN) $(SOURCES) \
 	  > $(OUT)/$(BUILD)/build.log 2>&1 || { cat $(OUT)/$(BUILD)/build.log; exit 1; }
 

@@ -296,9 +296,9 @@ It passes the check. The other units have not been laid out.
 
 ## Verification
 
-- `make test` runs 306 tests: the common cells (6), the fabric port (23), the
+- `make test` runs 307 tests: the common cells (6), the fabric port (23), the
   MSHRs (20), the state pipe (60), the store buffer (25), simulations of the
-  formal harnesses (11) and the top level (161, both builds, two of them
+  formal harnesses (12) and the top level (161, both builds, two of them
   added for coverage). The top-level testbench has a core model with a
   load queue, RETRY re-issue, kills, a TLB, a committed-store driver and an
   atomic driver, a home model with its directory and memory that follows the
@@ -343,7 +343,7 @@ It passes the check. The other units have not been laid out.
   line, asks and is granted in program order per line and never puts one line
   in two lock slots (four entries, k-induction), that the state pipe never
   lets a store lock slot share its line with another store or atomic lock
-  slot (small build, k-induction at depth 4, `make formal-coh_lock`), and
+  slot (both builds, k-induction at depth 4, `make formal-coh_lock`), and
   that no two MSHRs, queued misses or fill buffer lines hold one line (small
   build, bounded at 7 cycles). It also proves mutant m28 equivalent to the
   flush walker (`make formal-m28`). Each property runs as a concurrent
@@ -457,7 +457,6 @@ here. Cover points that no test reaches yet are listed with their reasons in
 | `top_large_grant_unusable` and `top_small_grant_unusable` fail | A CompData that grants I (code 0) to a ReadShared gets no CompAck, and the loads waiting on it are never answered, so the cache waits for good after this home error. The protocol chapter, section "Grant checks", takes such a CompData, installs nothing and answers the loads. The codes O, 5, 6 and 7 and the rounds with the error flag are not reached. |
 | `mshr_starve_large` fails with coverage counters | It passes in an image without counters. With them (seed 8, cycle 18778) the testbench sees MSHR view 9 show a line that holds no MSHR, a second read of that line, and a miss file that does not drain. The counters change the random start values of the flops that reset leaves alone, so an unreset flop or a testbench race is suspected. It has not been found. |
 | Five cover points are never hit | SnpShared and SnpUnique meeting a read that waits for its CompData need an order of home messages that no test arranges. The three points of a snoop meeting a converted Upgrade are believed unreachable, because the home sends no snoop for a line while this cache's transaction on it is open, but this was not proved. `make coverage` names each point it did not see. |
-| One lock per line is proved in the small build only | `make formal-coh_lock` runs `gl_coh` in the small build, with at most one upgrade between the install channel and its end. The large build has the same lock compare with more ways and buffer lines, and `a_one_lock_owner` checks it in every simulation. |
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model within its 300 s limit, and these parts would not fit. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
