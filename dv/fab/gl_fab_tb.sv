@@ -163,7 +163,8 @@ module gl_fab_tb;
 
   int unsigned        resets_left;
   int unsigned        drops_left;
-  int unsigned        proto_kind;  // 1 SNP op, 2 RSP op, 3 DAT grant, 4 SNP overrun
+  int unsigned        proto_kind;  // 1 SNP op, 2 RSP op, 4 SNP overrun
+  bit                 any_grant;  // DAT in grants drawn from every code
   bit                 withhold;  // REQ and DAT out get no credits
   bit                 withhold_test;
   bit                 noise_down;  // random flits and credits while the link is down
@@ -650,8 +651,8 @@ module gl_fab_tb;
         gl_moesi_e grants[3];
         grants = '{MoesiS, MoesiE, MoesiM};
         flit.txn = TxnW'(seq);
-        flit.error = bad ? 1'b0 : chance(10);
-        flit.grant = bad ? MoesiO : grants[rand32()%3];
+        flit.error = chance(10);
+        flit.grant = any_grant ? gl_moesi_e'(rand32() % 8) : grants[rand32()%3];
         flit.beat = rand32() [0];
         flit.data = rand_beat();
         seq++;
@@ -1051,6 +1052,7 @@ module gl_fab_tb;
     resets_left = 0;
     drops_left  = 0;
     proto_kind  = 0;
+    any_grant   = 1'b0;
     withhold    = 1'b0;
     tput_mode   = 1'b0;
     edge_all    = 1'b0;
@@ -1098,7 +1100,7 @@ module gl_fab_tb;
       end
       "proto_snp_op": proto_kind = 1;
       "proto_rsp_op": proto_kind = 2;
-      "proto_dat_grant": proto_kind = 3;
+      "dat_any_grant": any_grant = 1'b1;
       "proto_snp_overrun": proto_kind = 4;
       "snoop_path": begin
         withhold = 1'b1;

@@ -532,7 +532,6 @@ here. Cover points that no test reaches yet are listed with their reasons in
 | `top_*_grant_beats_differ` fails | A second beat whose grant is I or an unused code hangs the cache in the same way. Second beats with S, E or M are taken, set `PROTOCOL` and leave the first beat's state installed, as the chapter says. |
 | `top_*_grant_error_one_beat` fails | With the error flag on the first beat only, the load of the clean second half is answered OK with data, where the interface chapter answers every live target of an error CompData with ERROR. A CompData whose unflagged beat carries I or code 7 hangs as above, although grants are not checked when either beat is flagged. |
 | Three cover points are never hit | The three points of a snoop meeting a converted Upgrade cannot be reached by a home that keeps obligations H2 and H6 of the protocol chapter. The snoop that converts the Upgrade removes the cache from the directory, and only the Upgrade's own answer lists it again, so no later snoop can find the MSHR converted. This was checked against the chapter and not proved. `make coverage` names each point it did not see. |
-| `fab_proto_dat_grant` fails | The fabric port's unit test expects a CompData that grants O to be dropped with a protocol error. The interface chapter, section "Flit fields", has the fabric port pass every CompData to the MSHRs, which check the grant. |
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model within its 300 s limit, and these parts would not fit. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
