@@ -280,20 +280,28 @@ Store buffer
 address (PA[55:6]), 64 data bytes and a 64-bit byte mask. The large build has
 16 entries and the small build 8. We keep an age matrix over the entries and,
 for each entry, the set of older entries of its line that are still present.
+The store buffer's ports carry their own names. ``res_valid_i``, ``res_i``
+and ``inst_room_o`` connect to ``st_res_valid_o``, ``st_res_o`` and
+``st_inst_room_i`` of the state pipe, ``wake_i`` and ``wake_err_i`` to
+``st_wake_o`` and ``st_wake_err_o`` of the MSHRs, and ``lock_valid_o`` to
+the low slots of the state pipe's ``lock_valid_i``.
 
 Coalescing
 ~~~~~~~~~~
 
 * A store merges into the open entry of its line. An entry is open from its
-  allocation until the cycle in which it takes its StGrant, so a line has at
-  most one open entry. A store that arrives in that cycle, or in the cycle
-  its entry is dropped, takes a new entry instead.
+  allocation until the cycle in which it takes its StGrant or its error wake
+  from the registers below, so a line has at most one open entry. A store
+  that arrives in that cycle takes a new entry instead.
 * The state pipe's results (``res_i``) and the MSHR wakes (``wake_i``,
   ``wake_err_i``) are registered as they arrive, and an entry takes them in
-  the next cycle. A store in the cycle the StGrant arrives still merges and
-  is written under the grant's lock. The StWait or StRetry of a permission
-  miss comes late in its cycle from the MSHR allocation, and the register
-  keeps that path out of the entry masks.
+  the next cycle. The StWait or StRetry of a permission miss comes late in
+  its cycle from the MSHR allocation, and the register keeps that path out
+  of the entry masks.
+* A store in the cycle its line's StGrant arrives on ``res_i`` still merges
+  and is written under the grant's lock. Likewise a store in the cycle
+  ``wake_err_i`` arrives for its entry still merges, and it is dropped with
+  the entry in the next cycle.
 * A store with no open entry takes the lowest free entry. ``st_stop_o`` is
   high while no entry is free, while ``hold_i`` is high and during reset. It
   does not look at the store's line, so a store that could merge still waits
@@ -314,13 +322,22 @@ Lines therefore drain in any order, and the entries of one line oldest first.
 
 Each op reserves one of the two lock slots from the cycle it is loaded until
 its entry takes the result, and keeps it through the write when the result
-is StGrant. An op is loaded only while fewer than two slots are reserved or
-locked, and while any entry waits on an MSHR only while none is, so one slot
-stays for the install grant of that entry. A registered StWait counts as
-waiting. ``inst_room_o`` is high while fewer than two slots are reserved or
-locked, and the state pipe then may grant a waiting entry from the install
-of its miss, which takes a slot from the cycle after the result. A grant
-always finds a free slot this way, and at most two ops are outstanding.
+is StGrant. An install grant holds a slot from the cycle it sits in the
+result register. The reserved count is the sum of these:
+
+* ops loaded whose result has not been taken yet, including one whose
+  result sits in the result register,
+* filled slots, from the cycle after the grant was taken until the write
+  has landed,
+* an install grant (StGrant with ``install`` set) in the result register.
+
+An op is loaded only while fewer than two slots are reserved. While any
+entry waits on an MSHR, an op is loaded only while none is, so one slot
+stays for the install grant of that entry. An entry counts as waiting from
+the cycle its StWait sits in the result register. ``inst_room_o`` is high
+while fewer than two slots are reserved, and the state pipe then may grant a
+waiting entry from the install of its miss. A grant always finds a free slot
+this way, and at most two ops are outstanding.
 
 ============ ==============================================================
 Result       What the entry does
@@ -330,7 +347,9 @@ Result       What the entry does
              next cycle.
 ``StWait``   Waits for an StGrant with ``install`` set, which it takes as
              above, or for its ``wake_i`` pulse and then asks again.
-             ``wake_err_i`` drops it and pulses ``err_lost_o`` with its line.
+             ``wake_err_i`` drops it in the next cycle, together with every
+             store merged up to the cycle of the pulse, and ``err_lost_o``
+             pulses with its line in the cycle after the drop.
 ``StRetry``  Asks again after a back-off of 4 cycles.
 ============ ==============================================================
 
@@ -347,14 +366,26 @@ StGrant result.
 The store port outranks every other requester at the banks, so the read and
 the write are granted in the first cycle they ask for. The write follows in
 the cycle after the read grant and merges the read data straight from the
-banks, so no copy of it is kept. The lock output is shown from the cycle
-after the StGrant result and drops in the cycle after the write is granted.
-In its first cycle it comes from the registered result, since the slot is
-not filled yet. Every result writes its line, way and entry into the slot
-that the next grant takes, so ``lock_line_o`` and ``lock_way_o`` are driven
-by flops in that cycle as well. How long a lock lasts is given in the
-chapter "State pipe", section "Line locks". The entry still answers
-lookups for two more cycles and is free in the third.
+banks, so no copy of it is kept. The slots fill in grant order at a tail
+pointer.
+
+* Every result on ``res_i`` writes its line, way and entry into a slot, a
+  cycle before its kind is known. It takes the tail slot, or the slot after
+  it when the result register holds an StGrant (of an op or an install),
+  because that grant takes the tail slot in the same cycle. A result
+  therefore never overwrites the line of a grant that is still in the
+  register.
+* The tail pointer moves at the end of every cycle in which the result
+  register holds an StGrant.
+* The lock is shown from the cycle the StGrant sits in the result register
+  and drops in the cycle after the write is granted. In its first cycle
+  ``lock_valid_o`` comes from the result register and ``lock_line_o`` and
+  ``lock_way_o`` from the slot flops written in the cycle before. After that
+  the slot shows it.
+
+How long a lock lasts is given in the chapter "State pipe", section "Line
+locks". The entry still answers lookups for two more cycles and is free in
+the third.
 
 Forwarding
 ~~~~~~~~~~

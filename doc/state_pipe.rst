@@ -361,9 +361,9 @@ I), the victim buffer (unless already stale).
 
 * A snoop whose line is locked or held moves to a wait slot and is woken
   when the line is free. While any snoop waits, ``snp_wait_o`` is high and
-  the lock owners open no new lock or hold window, except that an SC with a
-  valid reservation may lock its held line and an install grant (section
-  Install grant) locks its line.
+  T0 admits no store or atomic op, except an SC with a valid reservation on
+  its held line. An install grant (section Install grant) still locks its
+  line.
 * Data goes to a free snoop data buffer line. With none free, or while an
   owed line waits for its read-out (section "Owed data"), the data stays
   where it is: the way is written with the owing flag, or the fill buffer
@@ -538,15 +538,24 @@ and the home takes it once the read has its CompAck (H3 in the chapter
 
 Lock slots. The atomic unit's read-modify-write slot is always free while it
 waits on an MSHR, so an atomic needs no reservation. A store entry needs one
-of the store buffer's two slots. While any of its entries waits on an MSHR,
-the store buffer keeps one slot for the install grant: it loads an op only
-while no slot is reserved by an op or locked, instead of fewer than two.
-``st_inst_room_i`` is high while fewer than two slots are reserved or locked.
-It is decoded from the store buffer's registers in the same cycle, and a
-slot taken by an install grant counts from the cycle after the T2 of the
-grant. T0 admits a pass that grants a store entry (a second pass whose
-``fb_perm`` names a store entry, or an upgrade whose ``inst_o.perm`` does)
-only while ``st_inst_room_i`` is high and no other such pass is in the replay
+of the store buffer's two slots. The store buffer counts a slot as reserved
+for each of these:
+
+* an op it has loaded whose result it has not taken yet, including one
+  whose result sits in its result register,
+* a filled slot, whose lock is shown and whose write has not landed,
+* an install grant (StGrant with ``install`` set) in its result register,
+  which is the cycle after the T2 of the grant.
+
+It loads an op only while fewer than two slots are reserved, and while any
+of its entries waits on an MSHR only while none is, so one slot stays for
+the install grant. An entry counts as waiting from the cycle its StWait sits
+in the result register. ``st_inst_room_i`` is high while fewer than two
+slots are reserved, and it is decoded from the store buffer's registers in
+the same cycle.
+
+T0 admits a pass that grants a store entry (a second pass whose ``fb_perm``
+names a store entry, or an upgrade whose ``inst_o.perm`` does) only while ``st_inst_room_i`` is high and no other such pass is in the replay
 register, T1 or T2. The reservation is kept through a return to T0 and ends
 at T2, or when T1 sends a second pass back to waiting, so the slot is
 counted without a gap. The two slots are never exceeded, because an op
@@ -554,9 +563,12 @@ loaded while such a pass is between T0 and T2 found both slots free, since
 an entry waits. Stores to other lines drain one op at a time while a miss
 is open, which is the cost of the reservation.
 
-Waiting snoops. The grant does not look at the wait slots. It is the one new
-lock, besides that of an SC with its reservation, that may open while a
-snoop waits, and the snoop budget must count it. A waiting snoop's line is
+Waiting snoops. T0 admits no store op while ``snp_wait_o`` is high, but an
+install grant does not look at the wait slots, so the snoop budget must
+count its lock as it counts that of an SC with its reservation. A store op
+admitted in the cycle before a snoop starts to wait can still be granted in
+T1 in the next cycle. The snoop's line is locked then, so that grant is on
+another line and the snoop does not wait for it. A waiting snoop's line is
 locked or held, so it is in a way in E or M, while an installing line is in
 the fill buffer or in S or O. The grant therefore never locks the line of a
 waiting snoop, and since the store slots are served in grant order it never
@@ -675,7 +687,7 @@ Only these stalls exist, and there are no bypasses.
   install that grants it, until its bank write has landed, for at most the
   cycles given under "Line locks" below. An LR holds its line for the
   programmable window (at most 12 cycles).
-* The store buffer registers its lock, so ``lock_valid_i`` shows a granted
+* The store buffer registers its result, so ``lock_valid_i`` shows a granted
   line two cycles after the T1 grant, in the cycle after the StGrant result.
   In the cycle between, the store is in T2 and any operation on the same set
   in T1 goes back to T0. An operation that reaches T1 later sees the lock,
@@ -686,9 +698,9 @@ Only these stalls exist, and there are no bypasses.
 * T0 admits a second pass or an upgrade that grants a store entry only while
   ``st_inst_room_i`` is high and no other such pass is between T0 and T2.
 * A snoop that meets a locked or held line waits in a slot. While any snoop
-  waits, no new lock or window opens, except for an SC with a valid
-  reservation on its held line and for an install grant, which never locks
-  the line of a waiting snoop.
+  waits, T0 admits no store op and no atomic op other than an SC with a
+  valid reservation on its held line. An install grant still locks its
+  line, which is never that of a waiting snoop.
 * An install writes the victim's state to I before the fill data, and the
   new state after it.
 
@@ -737,10 +749,19 @@ the loads, fills and snoops do at its bank.
 
 A locked access holds its bank for exactly one cycle and never asks twice.
 Two stores with partial words, granted in consecutive cycles, take the store
-port for 4 cycles in a row. No run is longer, because a third op is loaded
-only when the first store's slot frees, and its first access comes at least
-five cycles after that. An atomic takes its bank in two single cycles with
-two free cycles between them. An S1 read or a line port operation that loses
+port for 4 cycles in a row. No run is longer, because a third grant needs the
+first store's slot, which is free from the cycle after that store's write
+(f). The second store writes in f+1 at the latest.
+
+* An op loaded in f is in T0 in f+1 at the earliest and has its first
+  access in f+5.
+* An install pass for a waiting entry can be in T0 in f itself, since
+  ``st_inst_room_i`` rises then. Its grant leaves T2 in f+2, sits in the
+  result register in f+3 and has its first access in f+4.
+
+Either way at least two free cycles follow the second store's write. An
+atomic takes its bank in two single cycles with two free cycles between
+them. An S1 read or a line port operation that loses
 to a locked access asks again in the next cycle. A replay read that loses to
 it is asked again two cycles later.
 
@@ -953,7 +974,7 @@ it is sent.
    * - store buffer requests, atomic requests (never both at once)
      - 1, 1
    * - hold window, lock shown at most, ``InstPassLimit``
-     - 4 cycles, 3 cycles (4 in the atomic copy), 8 snoops
+     - 4 cycles, 3 cycles (4 in both copies of ``make model``), 8 snoops
 
 T0 follows the RTL in these details.
 
@@ -1204,7 +1225,7 @@ changes from run to run, because the threads reach it in a different order.
      - Rules fired
      - Search
      - Load
-   * - ``make model``, store copy
+   * - store copy as in ``make model``, run by hand at low priority
      - 4
      - 2,858,799
      - 17,203,329
@@ -1259,12 +1280,13 @@ changes from run to run, because the threads reach it in a different order.
      - 11 s
      - about 20
 
-``make model`` took 125 s and 171 s of wall time for the two copies, with
-their generation and compilation, while the store copy had a lock of 3
-cycles. The store copy with a lock of 4 cycles was run by hand at low
-priority on a loaded machine, and under that load a run inside ``make
-model`` passed its 300 s limit. It found no error and hit every cover point
-with 3% more states than at 3 cycles. The ``OwedOrder`` run found no error
+Before the store copy's lock went from 3 to 4 cycles, ``make model`` took
+125 s and 171 s of wall time for the two copies, with their generation and
+compilation. With the lock of 4 cycles, a run of the store copy inside
+``make model`` on a loaded machine ran past the 300 s limit and failed, so
+we ran the copy by hand at low priority. It found no error and hit every
+cover point with 3% more states than at 3 cycles. ``make model`` has not
+been timed with this copy on a lightly loaded machine. The ``OwedOrder`` run found no error
 before it was stopped, with its queue still growing, so the old order gives
 the store copy more than twice the states. The whole model was run by hand before the check
 that no target is woken by its install, the invariant on fill buffer lines
@@ -1291,10 +1313,11 @@ Rules for the neighbouring units
   compared with the fill buffer line of the ``inst_done_i`` in that cycle.
 * The lock owners (store buffer and atomic unit) present every locked line
   and every line held by an LR window on ``lock_valid_i``, ``lock_line_i``
-  and ``lock_way_i``, and open no new lock or window while ``snp_wait_o`` is
-  high, except for an SC with a valid reservation on its held line and for
-  an install grant, whose lock and, for an LR, hold window they show as
-  after any grant.
+  and ``lock_way_i``. They show the lock (and for an LR the hold window) of
+  every grant, including an install grant and the grant of an op admitted
+  before ``snp_wait_o`` rose.
+  T0 admits no store op while ``snp_wait_o`` is high, and no atomic op
+  other than an SC with a valid reservation on its held line.
 * The second pass writes the micro-tag of its fill buffer line
   (``fb_utag_i``), which the MSHR keeps from the first target of the miss.
 * The store buffer sends no second op for an entry before the result of the
@@ -1302,8 +1325,8 @@ Rules for the neighbouring units
   the StGrant result until the bank write has landed. An StGrant with
   ``install`` set goes to an entry that waits on an MSHR and ends no op. The
   store buffer raises ``st_inst_room_i`` while fewer than two of its lock
-  slots are reserved by ops or locked, and while an entry waits on an MSHR it
-  loads an op only while none is.
+  slots are reserved, counted as in the section Install grant, and while an
+  entry waits on an MSHR it loads an op only while none is.
 * A store op is answered two cycles after it transfers, or four cycles after
   when it goes back to T0 once. It never waits in a slot.
 * The atomic unit has one op open at a time, and its result comes two
