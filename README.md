@@ -358,7 +358,9 @@ It passes the check. The other units have not been laid out.
   states, no error) and the state pipe model of one set in two copies with
   four-cycle locks, one with the store buffer (2,858,799 states) and one
   with the atomic source (5,307,122 states), both without error and with
-  every cover point hit (`model/README.rst`). The state pipe model has the install
+  every cover point hit (`model/README.rst`). On a loaded machine the store
+  copy ran past the 300 s limit of `make model`, and its result is from a
+  run by hand at low priority. The state pipe model has the install
   grant, the CompAck held until the install and the owed read-out order, and
   with the install grant switched off it finds the store that asks twice.
   `make model-protocol3` checks the protocol model at three caches and two
@@ -522,7 +524,7 @@ here. Cover points that no test reaches yet are listed with their reasons in
 | Five cover points are never hit | SnpShared and SnpUnique meeting a read that waits for its CompData need an order of home messages that no test arranges. The three points of a snoop meeting a converted Upgrade are believed unreachable, because the home sends no snoop for a line while this cache's transaction on it is open, but this was not proved. `make coverage` names each point it did not see. |
 | One lock per line across the store buffer's and the atomic unit's slots is not proved formally | The assertion `a_one_lock_owner` checks it in every simulation. A proof needs a harness of the state pipe's lock compare, which was not written. |
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
-| The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model within its 300 s limit, and these parts would not fit. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
+| The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit, and these parts would not fit. The store copy already ran past that limit on a loaded machine. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
 | The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, and the store buffer now registers the state pipe's result, which ends the path there. The large build was not synthesized again, and only the store buffer and state pipe units were. |
 | The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged, so the released RTL has no synthesis or timing figures of its own. |
