@@ -498,6 +498,11 @@ module gl_st_buf
   a_op_keeps_slot :
   assert property (disable iff (!rst_ni) op_load && any_waiting |-> reserved == '0);
 
+  // A StWait may meet the wake of its own entry, which the entry takes as a wake.
+  a_res_wake_apart :
+  assert property (disable iff (!rst_ni)
+    res_valid_q && res_kind_q != StWait |-> !wake_q[res_index] && !wake_err_q[res_index]);
+
   a_res_kind :
   assert property (disable iff (!rst_ni) res_valid_q |-> res_kind_q != 2'd3);
 
@@ -554,6 +559,10 @@ module gl_st_buf
     a_wake_waiting :
     assert property (disable iff (!rst_ni)
       wake_q[i] || wake_err_q[i] |-> state_q[i] == EntWaiting || (res_hit[i] && res_kind_q == StWait));
+
+    a_wake_ungranted :
+    assert property (disable iff (!rst_ni)
+      wake_q[i] || wake_err_q[i] |-> !(res_hit[i] && res_kind_q == StGrant));
 
     a_no_free_before_landed :
     assert property (disable iff (!rst_ni) state_q[i] == EntGranted |=> state_q[i] != EntFree);

@@ -163,6 +163,28 @@ module gl_st_buf_rmw
   a_fill_slot_free :
   assert property (disable iff (!rst_ni) res_valid_i |-> !slot_valid_q[fill_slot]);
 
+  // no result writes a slot that shows a lock, from its flops or the register
+  a_result_slot_unlocked :
+  assert property (disable iff (!rst_ni) res_valid_i |-> !lock_valid_o[fill_slot]);
+
+  logic             written_q;
+  logic [SlotW-1:0] written_slot_q;  // slot that the last result wrote
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q      <= 1'b0;
+      written_slot_q <= '0;
+    end else begin
+      written_q      <= res_valid_i;
+      written_slot_q <= fill_slot;
+    end
+  end
+
+  // the next cycle shows a lock there only for the result's own grant
+  a_result_slot_next :
+  assert property (disable iff (!rst_ni)
+    written_q |-> !slot_valid_q[written_slot_q] && tail_q == written_slot_q);
+
   a_grant_writes :
   assert property (disable iff (!rst_ni) grant_i |-> grant_touched != '0);
 
@@ -203,6 +225,11 @@ module gl_st_buf_rmw
   for (genvar s = 0; s < NumStLocks; s++) begin : g_lock_check
     a_lock_bound :
     assert property (disable iff (!rst_ni) lock_valid_o[s] |-> lock_age_q[s] < AgeW'(StLockShown));
+
+    a_lock_held :
+    assert property (disable iff (!rst_ni) lock_valid_o[s] |=> !lock_valid_o[s] || $stable(
+        {slot_line_q[s], slot_way_q[s], slot_entry_q[s]}
+    ));
   end
 
   a_write_known :
