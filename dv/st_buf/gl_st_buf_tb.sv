@@ -251,9 +251,7 @@ module gl_st_buf_tb;
 
   // ------------------------------------------------------------------------
   // DRIVERS
-  // One block, so the error wake can see the store presented in the same cycle.
   always @(negedge clk) begin
-    logic [LineW-1:0] st_line;
     logic [LineW-1:0] race_line;
     bit               err_taken;
 
@@ -310,14 +308,12 @@ module gl_st_buf_tb;
       inst_sending = 1;
     end
 
-    // MSHR wakes, one error wake a cycle and none on a line whose store is presented
-    st_line = st.wpa[PaW-1:OffW];
+    // MSHR wakes, one error wake a cycle
     err_taken = 0;
     wake = '0;
     wake_err = '0;
     foreach (wake_list[i]) begin
       if (wake_list[i].due > cyc) continue;
-      if (wake_list[i].err && st_presented && st_line == wake_list[i].line) wake_list[i].err = 0;
       if (wake_list[i].err && err_taken) continue;
       if (wake_list[i].err) begin
         wake_err[wake_list[i].entry] = 1'b1;
@@ -451,6 +447,7 @@ module gl_st_buf_tb;
   int unsigned port_run[NumBanks];  // cycles in a row the store port has held the bank
   int unsigned run_max;
   int unsigned grant_race_hits;  // stores in the cycle their line's StGrant is taken
+  int unsigned drop_race_hits;  // stores in the cycle their entry's error wake arrives
 
   // The store buffer registers the results and wakes and acts on them a
   // cycle later, so the model is told in that cycle, before anything else.
@@ -664,6 +661,12 @@ module gl_st_buf_tb;
     pend_wake_err = '0;
     bank_rdata <= '0;
   endtask
+
+  // a store that merges into an entry whose error wake arrives in the same cycle
+  function automatic bit merges_into_drop(gl_st_req_t req);
+    st_seg seg = model.youngest(req.wpa[PaW-1:OffW]);
+    return seg != null && seg.open() && seg.entry >= 0 && pend_wake_err[seg.entry];
+  endfunction
 
   function automatic void take_pending(longint n);
     if (pend_res && pend_install) model.install_grant(pend_cycle, int'(pend_entry), pend_way);
@@ -887,6 +890,7 @@ module gl_st_buf_tb;
             ).granted_at == n - 1)
           grant_race_hits++;
         st_presented = 0;
+        if (merges_into_drop(st)) drop_race_hits++;
         if (model.store(n, st)) begin
           automatic exp_mis_t item;
           item.wpa = st.wpa;

@@ -129,6 +129,7 @@ task automatic test_wait_error();
   wake_err_pct = 30;
   step(10000);
   require(lost_pulses > 20, "lost stores");
+  require(drop_race_hits > 0, "store in the cycle its entry's error wake arrives");
 endtask
 
 // Most ops are answered StRetry.
