@@ -4,10 +4,15 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below comes with the case that fails,
 and the plan was changed to fix it. Findings R15 to R20 come from a second
-review of the plan, and R21 to R32 from the review of the install grant, the
+review of the plan, R21 to R32 from the review of the install grant, the
 bounded line locks, the grant checks and the owed data bound (chapter "State
 pipe", sections "Install grant", "Line locks" and "Owed data", and chapter
-"Fabric protocol", section "Grant checks"). The last column names the tests
+"Fabric protocol", section "Grant checks"), and R33 to R39 from the review of
+the registered store buffer results (chapter "Microarchitecture", section
+"Store buffer", and chapter "State pipe", sections "Install grant", "Line
+locks" and "Model"). In R33 to R39 the cycle t is the T1 grant, so the
+result is on ``res_i`` in t+1 and in the store buffer's result register in
+t+2. The last column names the tests
 and model runs that cover the case. ``make model`` covers a finding when its
 model checks the rule. Where a switch is named, the model with that rule
 switched off finds the failing case (see the chapters "Fabric protocol",
@@ -348,3 +353,90 @@ None of the named tests is listed as a known failure.
        load, and zero otherwise.
      - Assertion ``a_crit_load_only`` in every test, unit tests
        ``mshr_grant_*``.
+   * - R33
+     - Store A is granted in t and op B is in T1 in t+1. In t+2 A's StGrant
+       is in the result register and B's result is on ``res_i``. If B's
+       result wrote the slot that A's grant is taking, the slot would show
+       B's line and way from t+3, a snoop on A's line would pass the lock
+       and A's write would land at B's row.
+     - high
+     - The RTL already wrote a result into the slot after the tail when the
+       register holds an StGrant, and the tail moves at the end of that
+       cycle. The chapter now says so. The assertions
+       ``a_result_slot_unlocked``, ``a_result_slot_next`` and ``a_lock_held``
+       of ``gl_st_buf_rmw`` check that no result writes a slot shown locked,
+       from its flops or the register.
+     - The three assertions in every test, with ``st_buf_grant_race``,
+       ``st_buf_locks``, ``st_buf_small_locks``, ``st_buf_random_seed1`` to
+       ``st_buf_random_seed3``, ``top_*_stores_random`` and
+       ``top_*_lock_bank_saturation``.
+   * - R34
+     - An install grant for W1 is in the result register, W2 still waits,
+       and no op or lock is counted. If the register were not counted, an op
+       and a second install pass would be admitted in that cycle, giving
+       three grants for two slots.
+     - medium
+     - The RTL already counted the registered install grant. Both chapters
+       now list what counts as reserved (ops whose result is not taken,
+       filled slots, an install grant in the result register) and say that
+       an entry counts as waiting from the cycle its StWait is in the
+       register.
+     - ``st_buf_install_grant`` and ``st_buf_small_install_grant``, whose
+       testbench compares ``inst_room_o`` with its model in every cycle,
+       ``coh_install_room`` and ``coh_small_install_room``, and the
+       assertions ``a_install_slot`` and ``a_slot_reserved``.
+   * - R35
+     - The state pipe chapter and the model notes said that the store copy
+       of ``make model`` shows a lock of 3 cycles, and gave the wall times of
+       ``make model`` from before its lock went to 4 cycles.
+     - medium
+     - The size table, the run table and the notes now say that both copies
+       show a lock of 4 cycles, the whole model 3, and that the store copy
+       ran past the 300 s limit on a loaded machine. The model is unchanged.
+     - ``make model`` (the store copy's result is from a run by hand at low
+       priority).
+   * - R36
+     - A store that arrives in the cycle of ``wake_err_i`` for its line's
+       waiting entry merges into that entry, and is dropped with it in the
+       next cycle, one cycle later than before the results were registered.
+       The text did not say which cycle counts.
+     - medium
+     - The microarchitecture chapter now says that such a store is lost.
+       Merging is not blocked, because the interface chapter already lets a
+       store that transfers after the first error beat be dropped, and the
+       reference model accepts drops of stores up to 16 cycles after the last
+       error beat, so neither needed a change.
+     - ``st_buf_wait_error``, whose testbench now sends error wakes for
+       lines with a store presented, requires a store that merges in the
+       cycle of its entry's error wake and counts it lost in its model, and
+       ``top_*_stores_fill_error_s201``.
+   * - R37
+     - The reason why a store port run lasts at most 4 cycles counted only
+       ops. An install grant can take the freed slot one cycle sooner.
+     - low
+     - The reason now covers a third grant of either kind. The install
+       grant's first access comes in f+4 and the second store writes in f+1
+       at the latest, so the bound of 4 cycles stands.
+     - ``st_buf_busy_bank``, ``st_buf_install_grant`` and the small builds'
+       tests, whose testbench checks every store port run.
+   * - R38
+     - A store op admitted in x while ``snp_wait_o`` is low is granted in
+       x+1 after a snoop has started to wait, which the rule "open no new
+       lock while ``snp_wait_o`` is high" did not allow.
+     - low
+     - The rules now say that T0 admits no store op while ``snp_wait_o`` is
+       high, and that such a grant is on another line than the snoop's.
+     - ``coh_store_snoop_wait``, ``coh_store_snoop_race`` and
+       ``top_*_lock_bank_saturation``, with the admission assertions of
+       ``gl_coh_result`` and ``gl_coh_admit``.
+   * - R39
+     - "Stalls" said that the store buffer registers its lock, and the two
+       chapters named the same ports differently.
+     - low
+     - The text now says that the result is registered, and one sentence
+       maps the store buffer's port names to those of the state pipe and the
+       MSHRs. The assertions ``a_res_wake_apart`` and ``a_wake_ungranted``
+       of ``gl_st_buf`` check that the wake register names no entry whose
+       result is in the register, except with a StWait, and no entry with a
+       registered grant.
+     - Both assertions in every ``st_buf_*`` and ``top_*`` test.
