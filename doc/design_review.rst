@@ -12,9 +12,8 @@ the registered store buffer results (chapter "Microarchitecture", section
 "Store buffer", and chapter "State pipe", sections "Install grant", "Line
 locks" and "Model"). In R33 to R39 the cycle t is the T1 grant, so the
 result is on ``res_i`` in t+1 and in the store buffer's result register in
-t+2. The last column names the tests
-and model runs that cover the case. ``make model`` covers a finding when its
-model checks the rule. Where a switch is named, the model with that rule
+t+2. The last column names the tests and model runs that cover the case.
+``make model`` covers a finding when its model checks the rule. Where a switch is named, the model with that rule
 switched off finds the failing case (see the chapters "Fabric protocol",
 section "Model findings", and "State pipe", section "Counterexamples"). Tests
 named ``top_*`` run in the top-level testbench in both builds, and names
