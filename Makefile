@@ -364,5 +364,72 @@ $(UNIT_RUNS:%=pnr-unit-%): pnr-unit-%:
 	  || { tail -n 20 $(OUT)/pnr/$*/report.log; exit 1; }; \
 	echo "pnr $*: flow done in $$seconds s"
 
+# NETLIST SIMULATION
+# The small build's netlist from synth-gl_l1d_small, with the platform's cell
+# models and the fakeram models of dv/cells. netlist-test runs one top-level
+# test in Verilator, and netlist-reset takes the netlist through reset from X
+# in Icarus Verilog.
+NETLIST       ?= $(OUT)/synth/gl_l1d_small/results/asap7/gl_l1d_small/base/1_2_yosys.v
+NETLIST_TEST  ?= top_small_stores_random
+NETLIST_ARGS  ?=
+NETLIST_OPT   ?= -O1
+NETLIST_CELLS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_FLIST := $(OUT)/netlist/gl_l1d_small_netlist.f
+IVERILOG      ?= iverilog
+VVP           ?= vvp
+
+.PHONY: netlist-test netlist-reset netlist-inputs
+
+netlist-inputs:
+	@test -n "$(FLOW_HOME)" || { echo "netlist: FLOW_HOME is not set"; exit 1; }
+	@test -f $(NETLIST) || { echo "netlist: no netlist at $(NETLIST) (make synth-gl_l1d_small)"; exit 1; }
+	@for cells in $(NETLIST_CELLS); do \
+	  test -f $$cells || { echo "netlist: no cell models at $$cells"; exit 1; }; \
+	done
+	@test $(words $(NETLIST_CELLS)) -gt 1 || { echo "netlist: no *RVT*.v cell models"; exit 1; }
+
+# The file list is rewritten only when the netlist is newer, and the testbench
+# image is rebuilt when its file list is.
+$(NETLIST_FLIST): $(NETLIST) Makefile
+	mkdir -p $(dir $@)
+	printf '%s\n' $(abspath rtl/gl_pkg.sv $(NETLIST) dv/cells/gl_fakeram_models.sv) \
+	  $(NETLIST_CELLS) > $@
+
+# The test's command comes from dv/tb/tests.list. NETLIST_ARGS replaces
+# plusargs of the same name there, because a plusarg given twice reads as
+# its first value.
+netlist-test: netlist-inputs
+	@$(MAKE) --no-print-directory $(NETLIST_FLIST)
+	@command=$$(sed -n 's/^$(NETLIST_TEST): *//p' dv/tb/tests.list); \
+	test -n "$$command" || { echo "netlist-test: $(NETLIST_TEST) is not in dv/tb/tests.list"; exit 1; }; \
+	for arg in $(NETLIST_ARGS); do \
+	  command=$$(echo "$$command" | sed "s/$${arg%%=*}=[^ \"]*/$$arg/"); \
+	  echo "$$command" | grep -q -- "$$arg" || command=$$(echo "$$command" | sed "s/ARGS=\"/&$$arg /"); \
+	done; \
+	echo "netlist-test: $$command"; \
+	unset MAKEFLAGS MAKEOVERRIDES MAKELEVEL; start=$$(date +%s); \
+	eval "$$command BUILD=$(abspath $(OUT))/netlist FLIST=$(abspath $(NETLIST_FLIST)) COVERAGE=0 \
+	  OPT=$(NETLIST_OPT) VERILATOR_EXTRA='--timescale 1ns/10ps'" > $(OUT)/netlist/test.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	grep '^\[tb\]' $(OUT)/netlist/test.log | tail -n 12; \
+	if [ $$status -ne 0 ] || ! grep -q '^\[tb\] PASS' $(OUT)/netlist/test.log; then \
+	  tail -n 20 $(OUT)/netlist/test.log; \
+	  echo "netlist-test: $(NETLIST_TEST) failed on the netlist, exit status $$status, $$seconds s"; exit 1; fi; \
+	echo "netlist-test: $(NETLIST_TEST) passed on the netlist in $$seconds s"
+
+# Icarus starts every flop of the cell models at X. It leaves out the cells'
+# specify blocks, and its notes about them are not shown on a failure.
+netlist-reset: netlist-inputs
+	@mkdir -p $(OUT)/netlist; rm -f $(OUT)/netlist/reset.vvp
+	$(IVERILOG) -g2012 -s gl_reset_tb -o $(OUT)/netlist/reset.vvp dv/netlist/gl_reset_tb.sv \
+	  $(NETLIST) dv/cells/gl_fakeram_models.sv $(NETLIST_CELLS) > $(OUT)/netlist/reset_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone with an edge-sensitive path' $(OUT)/netlist/reset_build.log \
+	       | tail -n 20; exit 1; }
+	@$(VVP) -n $(OUT)/netlist/reset.vvp > $(OUT)/netlist/reset.log 2>&1; status=$$?; \
+	cat $(OUT)/netlist/reset.log; \
+	if [ $$status -ne 0 ] || ! grep -q '^\[reset\] PASS' $(OUT)/netlist/reset.log; then \
+	  echo "netlist-reset: failed, exit status $$status"; exit 1; fi
+
 clean:
 	rm -rf $(OUT)

@@ -45,7 +45,7 @@ VFLAGS := --binary --timing --assert -j $(JOBS) --top-module gl_tb_top \
 
 build: $(SIM)
 
-$(SIM): $(TB_SRCS) $(TB_INCS) $(REF_SRCS) $(RTL_SRCS) $(COVER_SRCS)
+$(SIM): $(TB_SRCS) $(TB_INCS) $(REF_SRCS) $(RTL_SRCS) $(COVER_SRCS) $(FLIST)
 	@test -f $(FLIST) || { echo "missing file list $(FLIST)"; exit 1; }
 	mkdir -p $(BUILD)/$(IMAGE)
 	cd $(REPO) && verilator $(VFLAGS) $(COVER_FLAGS) $(VERILATOR_EXTRA) $(DEFINES_$(BUILD_NAME)) \
