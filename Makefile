@@ -372,7 +372,7 @@ $(UNIT_RUNS:%=pnr-unit-%): pnr-unit-%:
 NETLIST       ?= $(OUT)/synth/gl_l1d_small/results/asap7/gl_l1d_small/base/1_2_yosys.v
 NETLIST_TEST  ?= top_small_stores_random
 NETLIST_ARGS  ?=
-NETLIST_OPT   ?= -O1
+NETLIST_OPT   ?= -O0
 NETLIST_CELLS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 NETLIST_FLIST := $(OUT)/netlist/gl_l1d_small_netlist.f
@@ -391,7 +391,7 @@ netlist-inputs:
 
 # The file list is rewritten only when the netlist is newer, and the testbench
 # image is rebuilt when its file list is.
-$(NETLIST_FLIST): $(NETLIST) Makefile
+$(NETLIST_FLIST): $(NETLIST)
 	mkdir -p $(dir $@)
 	printf '%s\n' $(abspath rtl/gl_pkg.sv $(NETLIST) dv/cells/gl_fakeram_models.sv) \
 	  $(NETLIST_CELLS) > $@
@@ -399,6 +399,9 @@ $(NETLIST_FLIST): $(NETLIST) Makefile
 # The test's command comes from dv/tb/tests.list. NETLIST_ARGS replaces
 # plusargs of the same name there, because a plusarg given twice reads as
 # its first value.
+# Verilator turns the netlist into about 500 MB of C++. It is compiled at -O0
+# and file by file (--output-groups 0). Grouped into two files for -j 2, each
+# compiler had taken 3 GB within five minutes and was still growing.
 netlist-test: netlist-inputs
 	@$(MAKE) --no-print-directory $(NETLIST_FLIST)
 	@command=$$(sed -n 's/^$(NETLIST_TEST): *//p' dv/tb/tests.list); \
@@ -410,7 +413,7 @@ netlist-test: netlist-inputs
 	echo "netlist-test: $$command"; \
 	unset MAKEFLAGS MAKEOVERRIDES MAKELEVEL; start=$$(date +%s); \
 	eval "$$command BUILD=$(abspath $(OUT))/netlist FLIST=$(abspath $(NETLIST_FLIST)) COVERAGE=0 \
-	  OPT=$(NETLIST_OPT) VERILATOR_EXTRA='--timescale 1ns/10ps'" > $(OUT)/netlist/test.log 2>&1; \
+	  OPT=$(NETLIST_OPT) VERILATOR_EXTRA='--timescale 1ns/10ps --output-groups 0'" > $(OUT)/netlist/test.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	grep '^\[tb\]' $(OUT)/netlist/test.log | tail -n 12; \
 	if [ $$status -ne 0 ] || ! grep -q '^\[tb\] PASS' $(OUT)/netlist/test.log; then \

@@ -124,8 +124,9 @@ count of passed tests with none failed, the line, branch and cover point
 figures with a pass, a passed line for every proof in `formal/`, and every
 mutant row killed or waived. A missing figure fails the run. Outside CI, `make
 model` runs the Murphi models with rumur, `make synth` and `make synth-units` the
-synthesis, and `make pnr` the layout of single units (below). These need
-`FLOW_HOME`.
+synthesis, `make pnr` the layout of single units, and `make netlist-test`
+and `make netlist-reset` the simulations of the small build's netlist
+(below). These need `FLOW_HOME`.
 
 In the last `.ci/run` of this release on a clean clone (8 cores, with other
 work on the machine), lint took 41 s, test 532 s with its image builds,
@@ -133,8 +134,8 @@ elab 27 s, coverage 7 s, formal 203 s and mutants 753 s, about 26 minutes in
 all. Before the start-up code of the top-level images was compiled without
 optimization, one image build alone took over 15 minutes.
 
-Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc, and
-rumur for `make model`.
+Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc,
+rumur for `make model` and Icarus Verilog 13 for `make netlist-reset`.
 
 ## Measured results
 
@@ -293,6 +294,47 @@ at WC or BC. Only the first unit has been laid out, on revision 20f56fb:
 | `gl_ld_pipe` | small | 7,653 | 47.7 x 47.7 | 0 | 0 | +353.6 / +654.2 | +26.3 / +18.1 | 1 h 34 min |
 
 It passes the check. The other units have not been laid out.
+
+`make netlist-test` and `make netlist-reset` simulate the small build's
+netlist from `make synth-gl_l1d_small` (`1_2_yosys.v` under
+`build/synth/gl_l1d_small`, or the file given as `NETLIST`) with the
+platform's cell models (the `*RVT*.v` files and `empty.v` of
+`$FLOW_HOME/platforms/asap7/verilog/stdcell`) and the fakeram models of
+`dv/cells`. They are not part of `make ci`, and a missing netlist or cell
+model fails both.
+
+- `make netlist-test` builds the top-level testbench in Verilator around the
+  netlist and runs `top_small_stores_random` with the seed and arguments of
+  its line in `dv/tb/tests.list`. `NETLIST_ARGS` replaces some of them (for
+  example `+loads=500`). Every flop starts at a random value. The
+  testbench's port checks and the reference model run as they do on the RTL.
+  The netlist has none of the RTL's concurrent assertions, and the cover
+  points of `dv/cover` and the coverage counters are left out, so none of
+  these is checked in this run.
+- `make netlist-reset` runs `dv/netlist/gl_reset_tb.sv` in Icarus Verilog,
+  where every flop starts at X. With every input idle and known, the netlist
+  runs 2 cycles, is held in reset for 8 and runs 64 more. In reset every stop
+  output must be high and every valid and credit output and `link_req_o`
+  low. In the first cycle after reset every stop output must be low, and
+  from then on every output of the top must be 0 or 1.
+
+We ran both on the netlist of revision 780e970, which
+`make synth-gl_l1d_small` made in 746 s wall: 204,894 cells, 26,805 flops,
+20 macros, 43,714 um2 and a worst setup slack of +197.9 ps at WC.
+
+| target | result | time, wall |
+|---|---|---|
+| `make netlist-reset` | fails on six payload outputs | 55 s |
+| `make netlist-test` | not run to the end yet | |
+
+The stop, valid and credit outputs, `link_req_o`, `sb_empty_o`, `err_irq_o`
+and `reg_rsp_o` are known in and after reset and have their reset values.
+`ld_rsp_o`, `amo_rsp_o`, `evn_o`, `req_flit_o`, `rsp_out_flit_o` and
+`dat_out_flit_o` stay X in all 64 cycles after reset. Their registers have no
+reset, and with no traffic nothing loads them. The interface chapter allows
+this, because a payload is undefined while its valid is low. The check asks for
+more than that, so it fails until these registers are reset or their outputs
+are gated by their valids.
 
 ## Verification
 
@@ -463,7 +505,8 @@ here. Cover points that no test reaches yet are listed with their reasons in
 | The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, but the large build was not synthesized again. |
 | The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged, so the released RTL has no synthesis or timing figures of its own. |
 | `gl_mshr` alone has no synthesis figures in the large build | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
-| Layout covers one unit, and the netlist simulations are not built | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small build has been run (it passes). The other units, with their macros, the top-level test on the synthesized netlist and the simulation from X have not been run. The reset is a false path in layout too, so its recovery and removal are not timed. |
+| Layout covers one unit | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small build has been run (it passes). The other units, with their macros, have not been laid out. The reset is a false path in layout too, so its recovery and removal are not timed. |
+| `make netlist-reset` fails on six payload outputs | `ld_rsp_o`, `amo_rsp_o`, `evn_o`, `req_flit_o`, `rsp_out_flit_o` and `dat_out_flit_o` stay X after a reset from X, because their registers have no reset. Every stop, valid and credit output is known. The netlist simulations cover the small build only. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
 | The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 4 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
