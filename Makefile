@@ -365,16 +365,21 @@ $(UNIT_RUNS:%=pnr-unit-%): pnr-unit-%:
 	echo "pnr $*: flow done in $$seconds s"
 
 # NETLIST SIMULATION
-# The small build's netlist from synth-gl_l1d_small, with the platform's cell
-# models and the fakeram models of dv/cells. netlist-test runs one top-level
-# test in Verilator, and netlist-reset takes the netlist through reset from X
-# in Icarus Verilog.
+# The small build's netlist from synth-gl_l1d_small. netlist-test runs one
+# top-level test on it in Verilator, and netlist-reset takes it through reset
+# from X in Icarus Verilog. Both use the fakeram models of dv/cells.
 NETLIST       ?= $(OUT)/synth/gl_l1d_small/results/asap7/gl_l1d_small/base/1_2_yosys.v
 NETLIST_TEST  ?= top_small_stores_random
 NETLIST_ARGS  ?=
 NETLIST_OPT   ?= -O0
 NETLIST_CELLS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_LIBS   = $(sort $(filter-out %FAKE.lib,$(wildcard \
+                   $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_*.lib*)))
+NETLIST_FLAT  := $(OUT)/netlist/gl_l1d_small_flat.v
+NETLIST_FLATTEN = $(foreach lib,$(NETLIST_LIBS),read_liberty -ignore_miss_func $(lib);) \
+  read_verilog -sv -lib syn/gl_fakeram_bb.sv; read_verilog $(NETLIST); \
+  hierarchy -check -top gl_l1d_small; flatten; opt_clean; write_verilog -noattr $(NETLIST_FLAT)
 NETLIST_FLIST := $(OUT)/netlist/gl_l1d_small_netlist.f
 IVERILOG      ?= iverilog
 VVP           ?= vvp
@@ -388,22 +393,30 @@ netlist-inputs:
 	  test -f $$cells || { echo "netlist: no cell models at $$cells"; exit 1; }; \
 	done
 	@test $(words $(NETLIST_CELLS)) -gt 1 || { echo "netlist: no *RVT*.v cell models"; exit 1; }
+	@test $(words $(NETLIST_LIBS)) -ge 5 || { echo "netlist: no RVT TT Liberty files"; exit 1; }
 
-# The file list is rewritten only when the netlist is newer, and the testbench
-# image is rebuilt when its file list is.
-$(NETLIST_FLIST): $(NETLIST)
+# Verilator gets the netlist flattened, with every cell replaced by the logic
+# of its Liberty function, so every flop is a plain nonblocking register.
+# With the platform's Verilog cell models, a small check in Verilator showed
+# a behavioural register taking a cell flop's new value at the same edge,
+# so the fakeram models and the testbench would race with the netlist.
+$(NETLIST_FLAT): $(NETLIST)
 	mkdir -p $(dir $@)
-	printf '%s\n' $(abspath rtl/gl_pkg.sv $(NETLIST) dv/cells/gl_fakeram_models.sv) \
-	  $(NETLIST_CELLS) > $@
+	$(YOSYS) -q -l $(OUT)/netlist/flatten.log -p '$(NETLIST_FLATTEN)' > /dev/null 2>&1 \
+	  || { rm -f $@; tail -n 20 $(OUT)/netlist/flatten.log; exit 1; }
+
+# The testbench image is rebuilt when its file list is.
+$(NETLIST_FLIST): $(NETLIST_FLAT)
+	printf '%s\n' $(abspath rtl/gl_pkg.sv $(NETLIST_FLAT) dv/cells/gl_fakeram_models.sv) > $@
 
 # The test's command comes from dv/tb/tests.list. NETLIST_ARGS replaces
 # plusargs of the same name there, because a plusarg given twice reads as
 # its first value.
-# Verilator turns the netlist into about 500 MB of C++. It is compiled at -O0
-# and file by file (--output-groups 0). Grouped into two files for -j 2, each
-# compiler had taken 3 GB within five minutes and was still growing.
+# Verilator turns the netlist into a few hundred MB of C++. It is compiled at
+# -O0 and file by file (--output-groups 0). Grouped into two files for -j 2,
+# each compiler had taken 3 GB within five minutes and was still growing.
 netlist-test: netlist-inputs
-	@$(MAKE) --no-print-directory $(NETLIST_FLIST)
+	@$(MAKE) -s --no-print-directory $(NETLIST_FLIST)
 	@command=$$(sed -n 's/^$(NETLIST_TEST): *//p' dv/tb/tests.list); \
 	test -n "$$command" || { echo "netlist-test: $(NETLIST_TEST) is not in dv/tb/tests.list"; exit 1; }; \
 	for arg in $(NETLIST_ARGS); do \

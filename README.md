@@ -297,11 +297,9 @@ It passes the check. The other units have not been laid out.
 
 `make netlist-test` and `make netlist-reset` simulate the small build's
 netlist from `make synth-gl_l1d_small` (`1_2_yosys.v` under
-`build/synth/gl_l1d_small`, or the file given as `NETLIST`) with the
-platform's cell models (the `*RVT*.v` files and `empty.v` of
-`$FLOW_HOME/platforms/asap7/verilog/stdcell`) and the fakeram models of
-`dv/cells`. They are not part of `make ci`, and a missing netlist or cell
-model fails both.
+`build/synth/gl_l1d_small`, or the file given as `NETLIST`) with the fakeram
+models of `dv/cells`. They are not part of `make ci`, and a missing netlist,
+cell model or Liberty file fails both.
 
 - `make netlist-test` builds the top-level testbench in Verilator around the
   netlist and runs `top_small_stores_random` with the seed and arguments of
@@ -311,12 +309,23 @@ model fails both.
   The netlist has none of the RTL's concurrent assertions, and the cover
   points of `dv/cover` and the coverage counters are left out, so none of
   these is checked in this run.
-- `make netlist-reset` runs `dv/netlist/gl_reset_tb.sv` in Icarus Verilog,
-  where every flop starts at X. With every input idle and known, the netlist
-  runs 2 cycles, is held in reset for 8 and runs 64 more. In reset every stop
-  output must be high and every valid and credit output and `link_req_o`
-  low. In the first cycle after reset every stop output must be low, and
-  from then on every output of the top must be 0 or 1.
+- Before the build, Yosys flattens the netlist and replaces every cell by the
+  logic of its function in the platform's RVT Liberty files (typical corner),
+  so every flop is a plain nonblocking register. We first built the image with
+  the platform's Verilog cell models instead. In a two-flop check Verilator
+  let a behavioural register take a cell flop's new value at the same edge,
+  so the fakeram models and the testbench can race with the netlist. On that
+  image the test stopped at its watchdog after 5,280 cycles, while the same
+  netlist flattened passes. That image also took 26 minutes to verilate and
+  25 to compile, and it ran 17 cycles a second.
+- `make netlist-reset` runs `dv/netlist/gl_reset_tb.sv` in Icarus Verilog
+  with the platform's Verilog cell models (the `*RVT*.v` files and `empty.v`
+  of `$FLOW_HOME/platforms/asap7/verilog/stdcell`), where every flop starts
+  at X. With every input idle and known, the netlist runs 2 cycles, is held
+  in reset for 8 and runs 64 more. In reset every stop output must be high
+  and every valid and credit output and `link_req_o` low. In the first cycle
+  after reset every stop output must be low, and from then on every output
+  of the top must be 0 or 1.
 
 We ran both on the netlist of revision 780e970, which
 `make synth-gl_l1d_small` made in 746 s wall: 204,894 cells, 26,805 flops,
@@ -324,17 +333,18 @@ We ran both on the netlist of revision 780e970, which
 
 | target | result | time, wall |
 |---|---|---|
+| `make netlist-test` | passes: 7,914 cycles, 2,000 loads and 1,500 stores, no reference model error | 505 s, of which 4.4 s run the test |
 | `make netlist-reset` | fails on six payload outputs | 55 s |
-| `make netlist-test` | not run to the end yet | |
 
-The stop, valid and credit outputs, `link_req_o`, `sb_empty_o`, `err_irq_o`
-and `reg_rsp_o` are known in and after reset and have their reset values.
-`ld_rsp_o`, `amo_rsp_o`, `evn_o`, `req_flit_o`, `rsp_out_flit_o` and
-`dat_out_flit_o` stay X in all 64 cycles after reset. Their registers have no
-reset, and with no traffic nothing loads them. The interface chapter allows
-this, because a payload is undefined while its valid is low. The check asks for
-more than that, so it fails until these registers are reset or their outputs
-are gated by their valids.
+The stop, valid and credit outputs and `link_req_o` have their reset values
+in every cycle of reset, and the stop outputs are low in the first cycle
+after it. These outputs, `sb_empty_o`, `err_irq_o` and `reg_rsp_o` are known
+in every cycle after reset. `ld_rsp_o`, `amo_rsp_o`, `evn_o`, `req_flit_o`,
+`rsp_out_flit_o` and `dat_out_flit_o` stay X in all 64 cycles after reset.
+Their registers have no reset, and with no traffic nothing loads them. The
+interface chapter allows this, because a payload is undefined while its
+valid is low. The check asks for more than that, so it fails until these
+registers are reset or their outputs are gated by their valids.
 
 ## Verification
 
