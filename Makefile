@@ -412,9 +412,10 @@ $(NETLIST_FLIST): $(NETLIST_FLAT)
 # The test's command comes from dv/tb/tests.list. NETLIST_ARGS replaces
 # plusargs of the same name there, because a plusarg given twice reads as
 # its first value.
-# Verilator turns the netlist into a few hundred MB of C++. It is compiled at
-# -O0 and file by file (--output-groups 0). Grouped into two files for -j 2,
-# each compiler had taken 3 GB within five minutes and was still growing.
+# Verilator turns the flat netlist into about 120 MB of C++, which is
+# compiled at -O0 and file by file (--output-groups 0). With the cell models
+# it was 500 MB, and grouped into two files for -j 2 each compiler had taken
+# 3 GB within five minutes.
 netlist-test: netlist-inputs
 	@$(MAKE) -s --no-print-directory $(NETLIST_FLIST)
 	@command=$$(sed -n 's/^$(NETLIST_TEST): *//p' dv/tb/tests.list); \
