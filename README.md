@@ -513,7 +513,7 @@ here. Cover points that no test reaches yet are listed with their reasons in
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model within its 300 s limit, and these parts would not fit. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
 | The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, but the large build was not synthesized again. |
-| The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged, so the released RTL has no synthesis or timing figures of its own. |
+| The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged. Only the small build was synthesized again, on 780e970 for the netlist simulations, and its figures are given with them. The large build and the units have no figures on the released RTL. |
 | `gl_mshr` alone has no synthesis figures in the large build | Flat, ABC did not map its 106,696 gates within the unit time-out of an hour. In the hierarchical small build its five modules are 38,277 cells. |
 | Layout covers one unit | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small build has been run (it passes). The other units, with their macros, have not been laid out. The reset is a false path in layout too, so its recovery and removal are not timed. |
 | `make netlist-reset` fails on six payload outputs | `ld_rsp_o`, `amo_rsp_o`, `evn_o`, `req_flit_o`, `rsp_out_flit_o` and `dat_out_flit_o` stay X after a reset from X, because their registers have no reset. Every stop, valid and credit output is known. The netlist simulations cover the small build only. |
