@@ -333,14 +333,8 @@ We ran both on the netlist of revision 780e970, which
 
 | target | result | time, wall |
 |---|---|---|
-| `make netlist-test` | passes: 7,914 cycles, 2,000 loads and 1,500 stores, no reference model error | 505 s, of which 4.4 s run the test |
+| `make netlist-test` | passes: 7,914 cycles, 2,000 loads and 1,500 stores, no reference model error | 505 s with the image build, 4.4 s for the test |
 | `make netlist-reset` | fails on six payload outputs | 55 s |
-
-Both targets were also run on copies of the netlist with a planted fault. With
-bit 0 of the write data of data bank 0 tied to 0, `make netlist-test` fails
-with a reference model data error at cycle 116. With the reset of the flops
-in `gl_fab` itself tied off, `make netlist-reset` finds `snp_credit_o`,
-`rsp_in_credit_o` and `link_req_o` unknown in reset.
 
 The stop, valid and credit outputs and `link_req_o` have their reset values
 in every cycle of reset, and the stop outputs are low in the first cycle
@@ -351,6 +345,12 @@ Their registers have no reset, and with no traffic nothing loads them. The
 interface chapter allows this, because a payload is undefined while its
 valid is low. The check asks for more than that, so it fails until these
 registers are reset or their outputs are gated by their valids.
+
+Both targets were also run on copies of the netlist with a planted fault. With
+bit 0 of the write data of the first macro of data bank 0 tied to 0,
+`make netlist-test` fails with a reference model data error at cycle 116.
+With the reset of the flops in `gl_fab` itself tied off, `make netlist-reset`
+finds `snp_credit_o`, `rsp_in_credit_o` and `link_req_o` unknown in reset.
 
 ## Verification
 
