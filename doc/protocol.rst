@@ -302,7 +302,12 @@ Comp for an MSHR that waits for CompData are the exceptions, and the next
 section gives what happens to them. A CompData with its
 error flag set is not a protocol error: its load and atomic targets get ERROR,
 store buffer entries for the line are dropped with a sticky error and its
-address, nothing is installed and CompAck is still sent.
+address, nothing is installed and CompAck is still sent. A home that sets the
+flag on one beat only breaks the rule that it is equal in both beats. The
+cache then takes the whole CompData as flagged, and every target not yet
+answered gets ERROR, so no load is answered with data after the notice that
+the line was not installed. Loads already answered from a clean first beat
+keep their data.
 
 Grant checks
 ~~~~~~~~~~~~

@@ -322,6 +322,9 @@ module gl_mshr_fill
       if (beat_last_i) begin
         ack_d[beat_entry_i] = 1'b1;
         st_d[beat_entry_i]  = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
+        // A flag on one beat fails both halves, so that no load is answered OK after the
+        // notice that the line was not installed.
+        if (|err_d[beat_entry_i]) err_d[beat_entry_i] = '1;
       end
     end
 

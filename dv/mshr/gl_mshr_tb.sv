@@ -915,10 +915,23 @@ module gl_mshr_tb;
   endtask
 
   // OUTPUT CHECKS
+  // An answer is picked from the fill buffer one cycle before it is shown, and a stopped
+  // answer stays shown. A flag on either beat fails both halves for the answers picked after
+  // the cycle of the last beat.
+  int   shown_since[NumPipes];
+  bit   held_last  [NumPipes];
+  int   held_id    [NumPipes];
+
   task automatic check_answers();
     for (int p = 0; p < NumPipes; p++) begin
       load_c ld;
       int    half;
+      int    picked;
+      logic  expect_error;
+      if (fill_valid[p] && !(held_last[p] && int'(fill_rsp[p].id) == held_id[p]))
+        shown_since[p] = cyc;
+      held_last[p] = fill_valid[p] && fill_stop[p];
+      held_id[p]   = int'(fill_rsp[p].id);
       if (!(fill_valid[p] && !fill_stop[p])) continue;
       ld = null;
       foreach (loads[k]) begin
@@ -937,11 +950,14 @@ module gl_mshr_tb;
       if (ld.pipe != p)
         fail($sformatf("id %0d answered on pipe %0d, issued on %0d", ld.id, p, ld.pipe));
       if (!ld.miss.beats[half]) fail($sformatf("id %0d answered before its beat", ld.id));
-      if (fill_rsp[p].error != ld.miss.error[half])
+      picked = shown_since[p] - 1;
+      expect_error = ld.miss.error[half] ||
+          (ld.miss.full_cycle >= 0 && picked > ld.miss.full_cycle && ld.miss.error != 2'b00);
+      if (fill_rsp[p].error != expect_error)
         fail($sformatf(
-             "id %0d error flag %0b, reference %0b", ld.id, fill_rsp[p].error, ld.miss.error[half]
+             "id %0d error flag %0b, reference %0b", ld.id, fill_rsp[p].error, expect_error
              ));
-      if (!ld.miss.error[half] && fill_rsp[p].word != home_word(
+      if (!expect_error && fill_rsp[p].word != home_word(
               ld.line, ld.miss.gen, int'(ld.offset[OffW-1:3])
           ))
         fail($sformatf(

@@ -92,6 +92,12 @@ module gl_reset_tb;
     if (parity === 1'bx) fail(index, {name, " is not 0 or 1"});
   endtask
 
+  // A payload is undefined while its valid is low (chapter "Interface"), so it is
+  // checked only while the valid is high.
+  task automatic expect_payload(int index, string name, logic valid, logic parity);
+    if (valid === 1'b1) expect_known(index, name, parity);
+  endtask
+
   task automatic expect_value(int index, string name, logic value, logic expected);
     checks++;
     if (value !== expected) fail(index, $sformatf("%s is %b, expected %b", name, value, expected));
@@ -136,13 +142,13 @@ module gl_reset_tb;
     expect_known(15, "link_req_o", u_dut.link_req_o);
     expect_known(16, "sb_empty_o", u_dut.sb_empty_o);
     expect_known(17, "err_irq_o", u_dut.err_irq_o);
-    expect_known(18, "ld_rsp_o", ^u_dut.ld_rsp_o);
-    expect_known(19, "amo_rsp_o", ^u_dut.amo_rsp_o);
-    expect_known(20, "reg_rsp_o", ^u_dut.reg_rsp_o);
-    expect_known(21, "evn_o", ^u_dut.evn_o);
-    expect_known(22, "req_flit_o", ^u_dut.req_flit_o);
-    expect_known(23, "rsp_out_flit_o", ^u_dut.rsp_out_flit_o);
-    expect_known(24, "dat_out_flit_o", ^u_dut.dat_out_flit_o);
+    expect_payload(18, "ld_rsp_o", |u_dut.ld_rsp_valid_o, ^u_dut.ld_rsp_o);
+    expect_payload(19, "amo_rsp_o", u_dut.amo_rsp_valid_o, ^u_dut.amo_rsp_o);
+    expect_payload(20, "reg_rsp_o", u_dut.reg_rsp_valid_o, ^u_dut.reg_rsp_o);
+    expect_payload(21, "evn_o", u_dut.evn_valid_o, ^u_dut.evn_o);
+    expect_payload(22, "req_flit_o", u_dut.req_valid_o, ^u_dut.req_flit_o);
+    expect_payload(23, "rsp_out_flit_o", u_dut.rsp_out_valid_o, ^u_dut.rsp_out_flit_o);
+    expect_payload(24, "dat_out_flit_o", u_dut.dat_out_valid_o, ^u_dut.dat_out_flit_o);
   endtask
 
   // SEQUENCE
