@@ -255,6 +255,7 @@ module gl_mshr_fill
   // NEXT STATE
   logic [NumReq-1:0]            merge_dead;  // merged target killed in its own cycle
   logic [NumReq-1:0][NumFb-1:0] merge_to;
+  logic [ NumFb-1:0]            perm_merge;  // a store or atomic target merges in this cycle
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
@@ -262,6 +263,9 @@ module gl_mshr_fill
       for (int unsigned f = 0; f < NumFb; f++) begin
         merge_to[r][f] = merge_i[r] && FbIdxW'(merge_entry_i[r]) == FbIdxW'(f);
       end
+    end
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      perm_merge[f] = merge_to[NumPipes][f] && merge_tgt_i[NumPipes].kind != TgtLoad;
     end
   end
 
@@ -360,10 +364,12 @@ module gl_mshr_fill
     end
 
     // A store or atomic target holds the CompAck until its install has granted it, so the
-    // home sends no snoop for the line before. A failed line installs nothing.
+    // home sends no snoop for the line before. A failed line installs nothing. The load
+    // pipes merge only loads, so their merges of this cycle are left out, which keeps the
+    // kill and the load pipes' hit compare off this register.
     if (beat_valid_i && beat_last_i) begin
       ack_hold_d[beat_entry_i] = !(|err_d[beat_entry_i]) &&
-          perm_of(tgt_d[beat_entry_i], count_d[beat_entry_i]).valid;
+          (fb_perm_o[beat_entry_i].valid || perm_merge[beat_entry_i]);
     end
   end
 
@@ -511,6 +517,15 @@ module gl_mshr_fill
   assert property ($countones(ans_taken) == $countones(ans_taken_pipe));
   a_first_beat_free :
   assert property (beat_valid_i && beat_first_i |-> st_q[beat_entry_i] == FbFree);
+  // the CompAck hold leaves the load pipes' merges out
+  for (genvar p = 0; p < NumPipes; p++) begin : g_pipe_loads
+    a_pipe_merges_load :
+    assert property (merge_i[p] |-> merge_tgt_i[p].kind == TgtLoad);
+  end
+  a_hold_sees_every_perm :
+  assert property (beat_valid_i && beat_last_i && !(|err_d[beat_entry_i]) |->
+                   ack_hold_d[beat_entry_i] ==
+                   perm_of(tgt_d[beat_entry_i], count_d[beat_entry_i]).valid);
   a_void_free :
   assert property (void_valid_i |-> st_q[alloc_entry_o] == FbFree);
   a_void_alone :
