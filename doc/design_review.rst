@@ -397,8 +397,8 @@ None of the named tests is listed as a known failure.
      - The size table, the run table and the notes now say that both copies
        show a lock of 4 cycles, the whole model 3, and that the store copy
        ran past the 300 s limit on a loaded machine. The model is unchanged.
-     - ``make model`` (the store copy's result is from a run by hand at low
-       priority).
+     - ``make model``, whose store copy passed in 126 s at a load of about
+       8 and whose atomic copy passed alone in 138 s at a load of about 3.
    * - R36
      - A store that arrives in the cycle of ``wake_err_i`` for its line's
        waiting entry merges into that entry, and is dropped with it in the
@@ -444,3 +444,17 @@ None of the named tests is listed as a known failure.
        result is in the register, except with a StWait, and no entry with a
        registered grant.
      - Both assertions in every ``st_buf_*`` and ``top_*`` test.
+   * - R40
+     - The chapters gave the error flag as equal in both beats and answered
+       every live target of a flagged CompData with ERROR, but did not say
+       what the cache does when a home flags one beat only. The loads of the
+       clean beat were answered with its data after the notice that the line
+       was not installed.
+     - medium
+     - The protocol chapter now takes such a CompData as flagged. Once its
+       last beat is in, both halves of the fill buffer line are failed, so
+       every target not yet answered gets ERROR. Loads answered from a clean
+       first beat keep their data.
+     - ``top_*_grant_error_one_beat``, whose home flags either beat, and the
+       ``mshr_*`` tests, whose testbench flags beats one at a time and
+       expects ERROR for every answer picked after the last beat.

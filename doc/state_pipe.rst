@@ -1285,8 +1285,10 @@ Before the store copy's lock went from 3 to 4 cycles, ``make model`` took
 compilation. With the lock of 4 cycles, a run of the store copy inside
 ``make model`` on a loaded machine ran past the 300 s limit and failed, so
 we ran the copy by hand at low priority. It found no error and hit every
-cover point with 3% more states than at 3 cycles. ``make model`` has not
-been timed with this copy on a lightly loaded machine. The ``OwedOrder`` run found no error
+cover point with 3% more states than at 3 cycles. At a load of about 8,
+``make model`` passed the store copy in 126 s of search and stopped the
+atomic copy at 300 s, and the atomic copy alone passed in 138 s at a load
+of about 3. The ``OwedOrder`` run found no error
 before it was stopped, with its queue still growing, so the old order gives
 the store copy more than twice the states. The whole model was run by hand before the check
 that no target is woken by its install, the invariant on fill buffer lines

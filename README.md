@@ -420,9 +420,10 @@ finds `snp_credit_o`, `rsp_in_credit_o` and `link_req_o` unknown in reset.
   states, no error) and the state pipe model of one set in two copies with
   four-cycle locks, one with the store buffer (2,858,799 states) and one
   with the atomic source (5,307,122 states), both without error and with
-  every cover point hit (`model/README.rst`). On a loaded machine the store
-  copy ran past the 300 s limit of `make model`, and its result is from a
-  run by hand at low priority. The state pipe model has the install
+  every cover point hit (`model/README.rst`). At a load of about 8 `make
+  model` passed the store copy in 126 s and stopped the atomic copy at its
+  300 s limit, and the atomic copy alone passed in 138 s at a load of about
+  3, so the limit holds only on a lightly loaded machine. The state pipe model has the install
   grant, the CompAck held until the install and the owed read-out order, and
   with the install grant switched off it finds the store that asks twice.
   `make model-protocol3` checks the protocol model at three caches and two
@@ -584,7 +585,7 @@ here. Cover points that no test reaches yet are listed with their reasons in
 |---|---|
 | Three cover points are never hit | The three points of a snoop meeting a converted Upgrade cannot be reached by a home that keeps obligations H2 and H6 of the protocol chapter. The snoop that converts the Upgrade removes the cache from the directory, and only the Upgrade's own answer lists it again, so no later snoop can find the MSHR converted. This was checked against the chapter and not proved. `make coverage` names each point it did not see. |
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
-| The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit, and these parts would not fit. The store copy already ran past that limit on a loaded machine. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
+| The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit, and these parts would not fit. Each copy takes 126 to 151 s of search on a lightly loaded machine, and under a load of 8 to 20 a copy runs past the limit and `make model` fails. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
 | The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, and the store buffer now registers the state pipe's result, which ends the path there. The large build was not synthesized again, and only the store buffer and state pipe units were. |
 | The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged, so the released RTL has no synthesis or timing figures of its own. |
