@@ -430,7 +430,7 @@ netlist-test: netlist-inputs
 	echo "netlist-test: $$command"; \
 	unset MAKEFLAGS MAKEOVERRIDES MAKELEVEL; start=$$(date +%s); \
 	eval "$$command BUILD=$(abspath $(OUT))/netlist FLIST=$(abspath $(NETLIST_FLIST)) COVERAGE=0 \
-	  OPT=$(NETLIST_OPT) VERILATOR_EXTRA='--timescale 1ns/10ps --output-groups 0'" > $(OUT)/netlist/test.log 2>&1; \
+	  OPT=$(NETLIST_OPT) VERILATOR_EXTRA='--timescale 1ns/10ps --output-groups 0 -DGL_NETLIST'" > $(OUT)/netlist/test.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	grep '^\[tb\]' $(OUT)/netlist/test.log | tail -n 12; \
 	if [ $$status -ne 0 ] || ! grep -q '^\[tb\] PASS' $(OUT)/netlist/test.log; then \

@@ -1,3 +1,15 @@
+  // The owing bits are read in the tag array, which a netlist build does not have. There the
+  // test finds no owing way and fails.
+`ifndef GL_NETLIST
+  function automatic bit owing_set(logic [SetW-1:0] set);
+    return |u_dut.u_l1d.u_tag_arr.owing_q[set];
+  endfunction
+`else
+  function automatic bit owing_set(logic [SetW-1:0] set);
+    return 1'b0;
+  endfunction
+`endif
+
   // LOADS FROM A WAY OWING DATA IN O
   // Dirty lines of separate sets are read by peers with ReadShared while REQ and DAT out are
   // starved, until a SnpShared finds no snoop data buffer line free and leaves its way in O with
@@ -25,7 +37,7 @@
         repeat (4) @(posedge clk);
         wait_snoop_answers("with DAT out starved");
         repeat (4) @(posedge clk);
-        if (|u_dut.u_l1d.u_tag_arr.owing_q[lines[i][SetW-1:0]]) begin
+        if (owing_set(lines[i][SetW-1:0])) begin
           owing = i;
           break;
         end
@@ -46,7 +58,7 @@
                      "round %0d: load of word %0d of line %h owing data in O did not hit (latency %0d)",
                      r, w, line, latency));
         end
-        if (!(|u_dut.u_l1d.u_tag_arr.owing_q[set]))
+        if (!owing_set(set))
           tb_error($sformatf("round %0d: line %h stopped owing before its loads were answered", r,
                              line));
         if ((u_home.reads_of_line.exists(line) ? u_home.reads_of_line[line] : 0) != reads)

@@ -387,9 +387,9 @@ finds `snp_credit_o`, `rsp_in_credit_o` and `link_req_o` unknown in reset.
 
 ## Verification
 
-- `make test` runs 321 tests: the common cells (6), the fabric port (23), the
-  MSHRs (20), the state pipe (68), the store buffer (25), simulations of the
-  formal harnesses (10) and the top level (169, both builds, two of them
+- `make test` runs 343 tests: the common cells (6), the fabric port (23), the
+  MSHRs (22), the state pipe (68), the store buffer (25), simulations of the
+  formal harnesses (12) and the top level (187, both builds, two of them
   added for coverage). The top-level testbench has a core model with a
   load queue, RETRY re-issue, kills, a TLB, a committed-store driver and an
   atomic driver, a home model with its directory and memory that follows the
