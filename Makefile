@@ -334,7 +334,7 @@ $(foreach build,large small,$(foreach unit,$(SYNTH_UNITS),$(eval $(call UNIT_RUL
 # scripts/pnr_check.py fails a unit whose report lacks a figure, has a line it
 # does not understand, or shows an unrouted net, a router DRC violation, or
 # negative setup or hold slack at WC or BC.
-PNR_UNITS ?= ld_pipe-small
+PNR_UNITS ?= amo-small fab-small ld_pipe-small
 PNR_CORES ?= 2
 
 .PHONY: pnr $(UNIT_RUNS:%=pnr-unit-%)

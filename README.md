@@ -129,9 +129,9 @@ and `make netlist-reset` the simulations of the small build's netlist
 (below). These need `FLOW_HOME`.
 
 In the last `.ci/run` of this release on a clean clone (8 cores, with other
-work on the machine), lint took 41 s, test 532 s with its image builds,
-elab 27 s, coverage 7 s, formal 203 s and mutants 753 s, about 26 minutes in
-all. Before the start-up code of the top-level images was compiled without
+work on the machine), lint took 30 s, test 699 s with its image builds,
+elab 26 s, coverage 9 s, formal 78 s and mutants 776 s, and `make ci` 1,618 s,
+about 27 minutes in all. Before the start-up code of the top-level images was compiled without
 optimization, one image build alone took over 15 minutes.
 
 Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc,
@@ -148,9 +148,9 @@ builds). The targets are the requirements' figures.
 | 1 | marked-graph bound | 16/43 = 0.372 | 8/43 = 0.186 | | `top_*_stream` |
 | 2, hits at full width | loads per cycle | 1.821 | 0.999 | 1.7 / 0.95 | `top_*_hits` |
 | 3, a missing snoop every 4 cycles | loads per cycle | 1.804 (1.810 alone) | 0.999 (0.999 alone) | within 5% | `top_*_hits_snoops` |
-| 3, snoop answer with REQ and DAT held | longest, cycles | 14 | 11 | 32 | `top_*_snoop_bound` |
-| 3, the same with dirty snoops | longest, cycles | 23 | 25 | 32 | `top_*_dirty_snoop_bound` |
-| 3, any snoop in any top-level test | longest, cycles | 28 | 25 | 32 | `top_large_victim_txn_reuse_s703`, `top_small_dirty_snoop_bound` |
+| 3, snoop answer with REQ and DAT held | longest, cycles | 12 | 11 | 32 | `top_*_snoop_bound` |
+| 3, the same with dirty snoops | longest, cycles | 22 | 23 | 32 | `top_*_dirty_snoop_bound` |
+| 3, any snoop in any top-level test | longest, cycles | 23 | 23 | 32 | `top_large_same_set_stores`, `top_small_dirty_snoop_bound` |
 | owed snoop data, peers reading 96 dirty lines one a cycle with DAT out open | longest wait, cycles | 13 | 13 | 223 / 173 (state pipe chapter, section "Owed data") | `top_*_owed_data_bound` |
 | a locked store, AMO and LR window with both pipes hitting its bank, REQ and DAT held | longest snoop wait for the lock / answer behind the window, cycles | 4 and 4 / 18 | 4 and 4 / 18 | 6 and 6 / 25 (state pipe chapter, section "Line locks") | `top_*_lock_bank_saturation` |
 | a store, AMO, LR or SC under peer ReadUniques every few cycles | ReadUnique or Upgrade sent per operation, at most | 1 | 1 | 1 (state pipe chapter, section "Install grant") | `top_*_progress_contend`, `top_*_lr_sc_contend` |
@@ -192,66 +192,75 @@ maximum and a minimum delay:
 | core and fabric ports | 30% of the cycle (781 ps) | 100 ps | 30% of the cycle | -10 ps |
 | `ld_kill_valid_i`, `ld_kill_i` and `ld_rsp_valid_o` | a third of the cycle (868 ps) | 100 ps | a third of the cycle | -10 ps |
 
-The kill lowers `ld_rsp_valid_o` in its own cycle, so that path crosses the
-core, the cache and the core again, and each gets a third of the cycle. The
-only exception is a false path from `rst_ni`, which has no buffer tree before
-placement. A unit's ports get the same budgets as the block's, so a path that
-enters and leaves a unit through logic is held to 40% of the cycle there.
+- The kill lowers `ld_rsp_valid_o` in its own cycle, so that path crosses
+  the core, the cache and the core again, and each gets a third of the
+  cycle.
+- The minimum input delay assumes that an input comes from a flop of a
+  neighbouring unit on the same clock tree. That flop's clock arrives no
+  earlier than the earliest flop of a laid-out unit at the fast corner (66 ps
+  in `gl_amo`), and its clock-to-output delay adds about 34 ps. With 30 ps,
+  which ignored the tree, the layout of `gl_fab` needed over 3,600 hold
+  buffers on its receive registers and stopped at the flow's buffer limit.
+- The only exception is a false path from `rst_ni`, which has no buffer tree
+  before placement, so its recovery and removal are not timed.
+- A unit's ports get the same budgets as the block's, so a path that enters
+  and leaves a unit through logic is held to 40% of the cycle there.
 
-The unit and large build figures were taken on revision 20f56fb and the
-small build figures on a909d21, all with the speed script of the flow in
-`$FLOW_HOME`. Times are
-wall clock on the shared 8-core machine, whose load average stayed near 25
-during the runs, so a flow got 15 to 25% of a core. CPU time is given beside
-it.
+### Both builds
 
-| build | cells | flops | macros | area (um2) | of which macros | worst setup slack WC (ps) | kill to `ld_rsp_valid_o` slack (ps) | time, wall / CPU |
+On the released RTL (revision 4b09e07), on the shared 8-core machine with a
+load average of 3 to 8. Times are wall clock.
+
+| build | cells | flops | macros | area (um2) | of which macros | worst setup slack WC (ps) | kill to `ld_rsp_valid_o` slack (ps) | time (s) |
 |---|---|---|---|---|---|---|---|---|
-| `gl_l1d_large` | 466,759 | 48,706 | 41 | 93,009 | 35,672 | -292.2 (13,670 endpoints) | +465.6 | 1 h 48 min / 24 min |
-| `gl_l1d_small` | 204,407 | 27,207 | 20 | 43,857 | 17,077 | +196.9 | +507.7 | 38 min / 8 min |
+| `gl_l1d_large` | 462,153 | 48,383 | 41 | 92,538 | 35,672 | -127.4 (910 endpoints) | +460.4 | 2,379 |
+| `gl_l1d_small` | 203,887 | 26,829 | 20 | 43,687 | 17,077 | +260.2 | +398.0 | 415 |
 
-- The worst path of the small build starts at `ld_kill_i` and ends at the
-  fill buffer's cover register, through the kill compare of the fill buffer
-  targets. The worst path between registers has +522.1 ps and runs from the
-  load pipe's S2 request register through the tag array's state read, the
-  hit compare, the miss hand-off, the MSHR allocation and entry merge to the
-  same cover register (1,937 ps, 46 levels).
-- On 20f56fb that register path was 2,377 ps deep and left +82.5 ps, because
-  the miss hand-off waited for the data array's replay grant. A miss never
-  replays, so a909d21 takes the grant out of it.
-- The large build was synthesized on 20f56fb, before the miss hand-off
-  change, and fails by 292.2 ps at 13,670 endpoints. Its worst path (2,755 ps,
-  68 levels) starts at the second load pipe's S2 request register and runs
-  through the tag array's state read, the hit compare, the data array's
-  replay grant, the miss hand-off, the MSHR allocation, where the store
-  buffer's permission miss is decided after the loads of the same cycle, and
-  the state pipe's result to the store buffer, into its entry masks. It has
-  not been synthesized again on a909d21.
-- By unit the large build is 146,174 cells of tag array, 114,682 of store
-  buffer, 101,408 of MSHRs, 53,896 of state pipe, 16,988 for both load pipes,
-  16,023 of fabric port, 11,904 of data array and 4,567 of atomic unit. The
-  flop arrays of the first three hold most of it.
+- The small build meets 2.604 ns. Its worst path starts at `ld_kill_i` and
+  ends in the fill buffer's target registers, through the kill compare of
+  the targets that merge in the cycle of a first beat (1,467 ps of logic
+  after the kill's 868 ps). Its worst path between registers has +575.4 ps.
+- The large build fails by 127.4 ps on that same kind of path. Every one of
+  its 910 failing endpoints is a fill buffer target, count or dead bit
+  reached from `ld_kill_i` (1,855 ps of logic, 41 levels). Every path
+  between registers passes, the worst with +38.5 ps, from a load pipe's S2
+  register through the hit compare, the miss hand-off and the MSHR merge
+  into the same fill buffer registers. The fix is to apply the kill to the
+  fill buffer's targets one cycle late, from a register, and to hold back
+  the answer of a target that the registered kill covers. It was not made.
+- Earlier runs of the large build show where the paths went: -292.2 ps at
+  13,670 endpoints on 20f56fb and -240.8 ps at 10,318 on 780e970, with the
+  worst paths through the MSHR allocation into the store buffer's entry
+  masks, then -418.7 ps at 905 endpoints once the store buffer registered
+  the state pipe's results and the MSHR merges were decoded once per
+  requester, with the fill buffer's CompAck hold as the worst endpoint. The
+  hold is now decided from the registered targets and the state pipe's
+  merge, which a load pipe merge cannot change.
 
-Each unit alone, from `make synth-units`, beside the state it must hold:
+### Units
 
-| unit | build | cells | flops | state it must hold (bits) | macros | area (um2) | worst setup slack WC (ps) | time, wall / CPU (s) |
+Each unit alone, from `make synth-units`, beside the state it must hold, on
+revision 4b09e07 (`gl_tag_arr` on 780e970, and the large `gl_st_buf` on
+cc933d6, whose logic is the same).
+
+| unit | build | cells | flops | state it must hold (bits) | macros | area (um2) | worst setup slack WC (ps) | time (s) |
 |---|---|---|---|---|---|---|---|---|
-| `gl_ld_pipe` | large | 7,813 | 632 | 581 | 0 | 974 | +293.4 | 76 / 40 |
-| `gl_ld_pipe` | small | 6,631 | 631 | 581 | 0 | 835 | +491.1 | 214 / 35 |
-| `gl_st_buf` | large | 105,948 | 11,422 | 10,528 | 0 | 12,935 | +255.6 | 1,618 / 394 |
-| `gl_st_buf` | small | 44,411 | 5,997 | 5,136 | 0 | 5,660 | +439.6 | 625 / 121 |
-| `gl_tag_arr` | large | 146,557 | 15,363 | 13,248 + 2,112 | 9 | 31,375 | +556.6 | 2,100 / 424 |
-| `gl_tag_arr` | small | 53,038 | 7,298 | 6,592 + 704 | 4 | 12,901 | +605.2 | 1,432 / 325 |
-| `gl_data_arr` | large | 12,072 | 567 | 0 + 512 | 32 | 23,279 | +436.7 | 219 / 26 |
-| `gl_data_arr` | small | 7,998 | 537 | 0 + 512 | 16 | 11,885 | +481.7 | 160 / 18 |
-| `gl_mshr` | large | 111,653 | 9,736 | 8,924 | 0 | 13,362 | -22.5 | 1,736 / 952 |
-| `gl_mshr` | small | 39,414 | 4,075 | 3,728 | 0 | 4,968 | +278.0 | 596 / 234 |
-| `gl_coh` | large | 52,924 | 6,295 | 4,920 | 0 | 6,642 | -4.2 | 678 / 121 |
-| `gl_coh` | small | 31,285 | 4,599 | 3,444 | 0 | 4,218 | +262.6 | 344 / 75 |
-| `gl_fab` | large | 16,502 | 3,253 | 2,760 | 0 | 2,364 | +1165.9 | 217 / 22 |
-| `gl_fab` | small | 16,502 | 3,253 | 2,760 | 0 | 2,364 | +1165.9 | 150 / 27 |
-| `gl_amo` | large | 4,396 | 622 | 547 | 0 | 598 | +1127.5 | 214 / 21 |
-| `gl_amo` | small | 4,381 | 620 | 547 | 0 | 594 | +1152.4 | 77 / 17 |
+| `gl_ld_pipe` | large | 7,628 | 632 | 581 | 0 | 965 | +362.3 | 39 |
+| `gl_ld_pipe` | small | 6,689 | 631 | 581 | 0 | 838 | +470.8 | 28 |
+| `gl_st_buf` | large | 106,468 | 10,948 | 10,528 | 0 | 12,737 | +201.1 | 559 |
+| `gl_st_buf` | small | 42,705 | 5,507 | 5,136 | 0 | 5,432 | +366.6 | 123 |
+| `gl_tag_arr` | large | 146,557 | 15,363 | 13,248 + 2,112 | 9 | 31,375 | +556.6 | 466 |
+| `gl_tag_arr` | small | 53,038 | 7,298 | 6,592 + 704 | 4 | 12,901 | +605.2 | 163 |
+| `gl_data_arr` | large | 12,790 | 595 | 0 + 512 | 32 | 23,330 | +533.4 | 30 |
+| `gl_data_arr` | small | 7,950 | 544 | 0 + 512 | 16 | 11,868 | +631.1 | 28 |
+| `gl_mshr` | large | 109,042 | 9,736 | 8,924 | 0 | 13,247 | +32.6 | 939 |
+| `gl_mshr` | small | 40,311 | 4,075 | 3,728 | 0 | 4,999 | +325.9 | 154 |
+| `gl_coh` | large | 53,401 | 6,390 | 4,920 | 0 | 6,728 | +52.2 | 120 |
+| `gl_coh` | small | 31,757 | 4,694 | 3,444 | 0 | 4,274 | +203.5 | 66 |
+| `gl_fab` | large | 16,198 | 3,253 | 2,760 | 0 | 2,342 | +1162.2 | 28 |
+| `gl_fab` | small | 16,198 | 3,253 | 2,760 | 0 | 2,342 | +1162.2 | 30 |
+| `gl_amo` | large | 4,452 | 622 | 547 | 0 | 600 | +1156.7 | 26 |
+| `gl_amo` | small | 4,384 | 620 | 547 | 0 | 591 | +1180.9 | 28 |
 
 - The state is the payload the specification gives each unit: store buffer
   entries of 512 data, 64 mask and 50 line bits with their order matrices,
@@ -265,74 +274,54 @@ Each unit alone, from `make synth-units`, beside the state it must hold:
   registers. `gl_fab` and `gl_amo` are configured alike in both builds.
 - The tag array was the outlier in logic. Its state, owing and micro-tag
   writes indexed the whole array with a variable set and way, which Yosys
-  built as a mux of the whole array per writer and way: 18 muxes of 8,192
-  bits and 31 each of 3,072 and 1,024 bits, about 274,000 mux bits in the
-  coarse netlist. The writes are now decoded to one enable per set and way,
-  and no mux of the whole array is left.
-- `gl_mshr` was synthesized again on revision 07ea989
-  (`make synth-unit-mshr-large` and `make synth-unit-mshr-small`). Before
-  it, the large build did not finish within the unit time-out of an hour.
-  The merges into the MSHRs, the queue and the fill buffer now write each
-  target slot through a mux of its own, from one decode of each requester's
-  entry and slot, instead of a mux of the whole entry per requester. The
-  fill buffer's cover register no longer waits for the kill compare and the
-  merges, because the live-target mask is applied when it is read.
-- `gl_mshr` alone fails by 22.5 ps in the large build, at one endpoint, on a
-  path from `miss_req_i` to `perm_res_o` through the allocation, where the
-  permission miss is decided after the loads of the same cycle (1,064 ps of
-  logic between two unit ports). The worst path into a register starts at
-  `ld_kill_i` and ends at a load pipe's answer register (+93.9 ps).
+  built as a mux of the whole array per writer and way (about 274,000 mux
+  bits in the coarse netlist). The writes are decoded to one enable per set
+  and way, and no mux of the whole array is left.
+- `gl_mshr` alone in the large build did not finish within the unit time-out
+  of an hour until its merges wrote each target slot through a mux of its
+  own, from one decode of each requester's entry and slot, instead of a mux
+  of the whole 226-bit entry per requester.
 - The load pipe's tag compare, forwarding merge and response buffer are
   about 7,000 cells per pipe. The store buffer's forwarding reads a 64-bit
   word of every entry for each pipe, and most of the tag array's logic is the
   read ports of its flop arrays (two micro-tag rows, five state rows) and the
   enable of every flop, because ASAP7 has no flop with an enable.
-- On 20f56fb `gl_coh` alone failed by 4.2 ps on a path from `lock_line_i`
-  to `sh_rd_o`, which was 1,046 ps of logic between two unit ports. In the
-  block, that path starts at the store buffer's lock registers and ends at
-  the shadow tag macro's address, and it does not appear among the block's
-  worst paths.
+- `gl_mshr` alone in the large build has +32.6 ps on a path from
+  `miss_req_i` to `perm_res_o` through the allocation, where the store
+  buffer's permission miss is decided after the loads of the same cycle
+  (1,009 ps of logic between two unit ports).
+- `gl_coh` alone has +52.2 ps on a path from `lock_line_i` to
+  `sh_rd_set_o`, 989 ps of logic between two unit ports. In the block that
+  path starts at the store buffer's lock registers and is not among the
+  worst.
 
-The store buffer now registers the state pipe's results and the MSHR wakes
-before its entries act on them (chapter "State pipe", section "Line
-locks"). The MSHR allocation therefore ends at that register and no longer
-runs on through the merge into the entry masks. We synthesized the two units
-of that path alone again in the large build with `make synth-unit-st_buf-large`
-and `make synth-unit-coh-large`, on a machine with a load average of 15 to 20.
-
-| unit | revision | cells | flops | worst setup slack WC (ps) | worst path | time, wall (s) |
-|---|---|---|---|---|---|---|
-| `gl_st_buf` | 780e970, before | 105,597 | 10,908 | +300.4 | `fwd_wpa_i` to `fwd_data_o`, 741 ps, 16 levels | 567 |
-| `gl_st_buf` | cc933d6 | 106,468 | 10,948 | +201.1 | `fwd_wpa_i` to `fwd_data_o`, 840 ps, 17 levels | 2,151 |
-| `gl_coh` | 780e970, unchanged since | 53,401 | 6,390 | +52.2 | `lock_line_i` to `sh_rd_set_o`, 989 ps, 21 levels | 199 |
-
-- In `gl_st_buf` the logic from the registered result to the entry masks
-  (`res_entry_q` to `mask_q`) is 806 ps over 16 levels and leaves +1,679.4
-  ps. Before the change this logic came after the MSHR allocation in the
-  same cycle, and the unit's worst path from `res_i` reached `mask_q` after
-  704 ps of logic (17 levels).
-- The 40 new flops hold the registered result and the two wake vectors. The
-  forwarding logic did not change, but its path from `fwd_wpa_i` to
-  `fwd_data_o` came out 99 ps longer in the second run.
-- `gl_coh` passes alone on the same kind of path that failed on 20f56fb. It
-  was left as it is. `lock_valid_o` of the store buffer now passes through
-  the registered grant's gates before it leaves the unit (268 ps from
-  `res_valid_q`), which is well inside the input budget of the `gl_coh` run.
-- The block has not been synthesized again, so whether the large build now
-  meets 2.604 ns is not known.
+### Layout
 
 `make pnr` lays out units one at a time with the stock flow, each with its own
 macros, from the same config.mk and SDC, because both builds are past 40,000
 cells. `scripts/pnr_check.py` reads each unit's report (`syn/pnr_report.tcl`)
 and fails when a figure is missing, a line is not understood, a net is
 unrouted, the router left a DRC violation, or setup or hold slack is negative
-at WC or BC. Only the first unit has been laid out, on revision 20f56fb:
+at WC or BC. `PNR_UNITS` names the units to run, by default the three
+that pass below. The figures come from
+`make pnr-unit-<unit>-<build>` with two cores each, and the RTL of each
+unit laid out is the same in the released revision.
 
-| unit | build | cells | die (um) | unrouted nets | router DRC violations | setup WC / BC (ps) | hold WC / BC (ps) | time, wall |
-|---|---|---|---|---|---|---|---|---|
-| `gl_ld_pipe` | small | 7,653 | 47.7 x 47.7 | 0 | 0 | +353.6 / +654.2 | +26.3 / +18.1 | 1 h 34 min |
+| unit | build | revision | cells | die (um) | unrouted nets | router DRC violations | setup WC / BC (ps) | hold WC / BC (ps) | time (s) | check |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `gl_amo` | small | dd8eb05 | 4,827 | 40.4 x 40.4 | 0 | 0 | +830.0 / +1366.4 | +12.8 / +38.1 | 1,006 | passes |
+| `gl_fab` | small | dd8eb05 | 19,584 | 78.5 x 78.5 | 0 | 0 | +796.1 / +1316.1 | +36.6 / +38.9 | 2,681 | passes |
+| `gl_ld_pipe` | small | dd8eb05 | 7,250 | 47.8 x 47.8 | 0 | 0 | +353.6 / +635.1 | +15.1 / +46.9 | 1,328 | passes |
 
-It passes the check. The other units have not been laid out.
+`gl_data_arr` in the small build stops in clock tree synthesis, where the
+hold repair reaches the flow's buffer limit (2,614 hold buffers) with the
+write data inputs of the bank macros still 286.9 ps short of hold at the
+worst. That was the second attempt, after the input minimum delay went from
+30 to 100 ps (-356.9 ps before). The other units, `gl_st_buf`, `gl_tag_arr`,
+`gl_mshr` and `gl_coh` in either build and every unit of the large build,
+have not been laid out.
+
+### Netlist simulations
 
 `make netlist-test` and `make netlist-reset` simulate the small build's
 netlist from `make synth-gl_l1d_small` (`1_2_yosys.v` under
@@ -350,13 +339,11 @@ cell model or Liberty file fails both.
   these is checked in this run.
 - Before the build, Yosys flattens the netlist and replaces every cell by the
   logic of its function in the platform's RVT Liberty files (typical corner),
-  so every flop is a plain nonblocking register. We first built the image with
-  the platform's Verilog cell models instead. In a two-flop check Verilator
-  let a behavioural register take a cell flop's new value at the same edge,
-  so the fakeram models and the testbench can race with the netlist. On that
-  image the test stopped at its watchdog after 5,280 cycles, while the same
-  netlist flattened passes. That image also took 26 minutes to verilate and
-  25 to compile, and it ran 17 cycles a second.
+  so every flop is a plain nonblocking register. With the platform's Verilog
+  cell models, a two-flop check showed Verilator letting a behavioural
+  register take a cell flop's new value at the same edge, so the fakeram
+  models and the testbench could race with the netlist. That image also took
+  26 minutes to verilate and 25 to compile, and it ran 17 cycles a second.
 - `make netlist-reset` runs `dv/netlist/gl_reset_tb.sv` in Icarus Verilog
   with the platform's Verilog cell models (the `*RVT*.v` files and `empty.v`
   of `$FLOW_HOME/platforms/asap7/verilog/stdcell`), where every flop starts
@@ -370,20 +357,19 @@ cell model or Liberty file fails both.
   With idle inputs no valid rises, so the payload registers, which have no
   reset, are not checked here.
 
-We ran both on the netlist of revision 780e970, which
-`make synth-gl_l1d_small` made in 746 s wall: 204,894 cells, 26,805 flops,
-20 macros, 43,714 um2 and a worst setup slack of +197.9 ps at WC.
+On the small build's netlist of the released RTL (above):
 
-| target | result | time, wall |
+| target | result | time (s) |
 |---|---|---|
-| `make netlist-test` | passes: 7,914 cycles, 2,000 loads and 1,500 stores, no reference model error | 505 s with the image build, 4.4 s for the test |
-| `make netlist-reset` | passes, on the netlist of the released RTL (below) | 55 s |
+| `make netlist-test` | passes: 8,829 cycles, 2,000 loads and 1,500 stores, no reference model error | 547 with the image build |
+| `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 48 |
 
-Both targets were also run on copies of the netlist with a planted fault. With
-bit 0 of the write data of the first macro of data bank 0 tied to 0,
-`make netlist-test` fails with a reference model data error at cycle 116.
-With the reset of the flops in `gl_fab` itself tied off, `make netlist-reset`
-finds `snp_credit_o`, `rsp_in_credit_o` and `link_req_o` unknown in reset.
+Both targets were also run on copies of an earlier netlist with a planted
+fault. With bit 0 of the write data of the first macro of data bank 0 tied
+to 0, `make netlist-test` fails with a reference model data error at cycle
+116. With the reset of the flops in `gl_fab` itself tied off, `make
+netlist-reset` finds `snp_credit_o`, `rsp_in_credit_o` and `link_req_o`
+unknown in reset.
 
 ## Verification
 
@@ -467,9 +453,9 @@ finds `snp_credit_o`, `rsp_in_credit_o` and `link_req_o` unknown in reset.
 
   | figure | hit | counted | share | target |
   |---|---|---|---|---|
-  | lines | 1,507 | 1,510 | 99.8% | 90% |
-  | branches | 859 | 866 | 99.2% | 90% |
-  | cover points | 77 | 82 | | all, or listed with a reason |
+  | lines | 1,568 | 1,571 | 99.8% | 90% |
+  | branches | 871 | 878 | 99.2% | 90% |
+  | cover points | 79 | 82 | | all, or listed with a reason |
 
 - The cover points are cover properties, and one covergroup for the sticky
   error causes, bound into `gl_coh_decide` and `gl_l1d` from `dv/cover`. They
@@ -576,9 +562,9 @@ parts not yet run are listed under Known issues.
 
 ## Known issues
 
-Every test of `make test` passes except those listed in
-`dv/known_failures.txt`, which the test runner reads and which are repeated
-here. Cover points that no test reaches yet are listed with their reasons in
+Every test of `make test` passes. `dv/known_failures.txt`, which the test
+runner reads, would list a test that fails with its reason, and lists none.
+Cover points that no test reaches yet are listed with their reasons in
 `dv/cover/known_unhit.txt`, which `make coverage` reads in the same way.
 
 | item | reason |
@@ -587,10 +573,8 @@ here. Cover points that no test reaches yet are listed with their reasons in
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit, and these parts would not fit. Each copy takes 126 to 151 s of search on a lightly loaded machine, and under a load of 8 to 20 a copy runs past the limit and `make model` fails. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
-| The large build fails setup by 292.2 ps after synthesis | Taken on revision 20f56fb, at 13,670 endpoints. The worst paths run from a load pipe's S2 register through the MSHR allocation, where the store buffer's permission miss waits for the same cycle's loads, into the store buffer's entry masks (2,755 ps, 68 levels). The load pipe change a909d21 shortened the small build's paths of this kind, and the store buffer now registers the state pipe's result, which ends the path there. The large build was not synthesized again, and only the store buffer and state pipe units were. |
-| The synthesis figures predate the bounded locks, the install grant, the grant checks, the owed data order and the bank ranks | `make synth` and `make synth-units` were run on revisions 20f56fb and a909d21, before these changes were merged, so the released RTL has no synthesis or timing figures of its own. |
-| `gl_mshr` alone fails setup by 22.5 ps in the large build | Taken on revision 07ea989 with `make synth-unit-mshr-large`. The failing path runs from `miss_req_i` through the allocation to `perm_res_o`, 1,064 ps of logic between two unit ports. |
-| Layout covers one unit | `make pnr` lays out one unit at a time, and only `gl_ld_pipe` in the small build has been run (it passes). The other units, with their macros, have not been laid out. The reset is a false path in layout too, so its recovery and removal are not timed. |
+| The large build fails setup by 127.4 ps after synthesis | `make synth-gl_l1d_large` on the released RTL, at 910 endpoints, all of them fill buffer target registers reached from `ld_kill_i` through the kill compare of the targets merged in the cycle of a first beat (1,855 ps of logic after the kill's 868 ps). Every path between registers passes. This was the second change of this session aimed at the large build's clock (the first left -418.7 ps), so the miss is listed with its best figure. Applying the kill to those targets one cycle late, from a register, would remove the path. The small build meets the clock with +260.2 ps. |
+| Layout covers three units of the small build | `make pnr` passes for `gl_amo`, `gl_fab` and `gl_ld_pipe`. `gl_data_arr` stops in clock tree synthesis at the flow's hold buffer limit with its bank macros' write data 286.9 ps short of hold, after two attempts. `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` and every unit of the large build have not been laid out. The reset is a false path in layout too, so its recovery and removal are not timed. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
 | The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 5 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
