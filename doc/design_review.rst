@@ -10,7 +10,7 @@ pipe", sections "Install grant", "Line locks" and "Owed data", and chapter
 "Fabric protocol", section "Grant checks"), and R33 to R39 from the review of
 the registered store buffer results (chapter "Microarchitecture", section
 "Store buffer", and chapter "State pipe", sections "Install grant", "Line
-locks" and "Model"). In R33 to R39 the cycle t is the T1 grant, so the
+locks" and "Model"), and R40 from the top-level grant tests. In R33 to R39 the cycle t is the T1 grant, so the
 result is on ``res_i`` in t+1 and in the store buffer's result register in
 t+2. The last column names the tests and model runs that cover the case.
 ``make model`` covers a finding when its model checks the rule. Where a switch is named, the model with that rule
