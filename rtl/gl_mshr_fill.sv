@@ -522,10 +522,14 @@ module gl_mshr_fill
     a_pipe_merges_load :
     assert property (merge_i[p] |-> merge_tgt_i[p].kind == TgtLoad);
   end
+
+  logic last_perm_valid;  // a store or atomic target on the line at its last beat
+
+  assign last_perm_valid = perm_of(tgt_d[beat_entry_i], count_d[beat_entry_i]).valid;
+
   a_hold_sees_every_perm :
   assert property (beat_valid_i && beat_last_i && !(|err_d[beat_entry_i]) |->
-                   ack_hold_d[beat_entry_i] ==
-                   perm_of(tgt_d[beat_entry_i], count_d[beat_entry_i]).valid);
+                   ack_hold_d[beat_entry_i] == last_perm_valid);
   a_void_free :
   assert property (void_valid_i |-> st_q[alloc_entry_o] == FbFree);
   a_void_alone :

@@ -918,9 +918,9 @@ module gl_mshr_tb;
   // An answer is picked from the fill buffer one cycle before it is shown, and a stopped
   // answer stays shown. A flag on either beat fails both halves for the answers picked after
   // the cycle of the last beat.
-  int   shown_since[NumPipes];
-  bit   held_last  [NumPipes];
-  int   held_id    [NumPipes];
+  int shown_since[NumPipes];
+  bit held_last  [NumPipes];
+  int held_id    [NumPipes];
 
   task automatic check_answers();
     for (int p = 0; p < NumPipes; p++) begin
@@ -955,8 +955,7 @@ module gl_mshr_tb;
           (ld.miss.full_cycle >= 0 && picked > ld.miss.full_cycle && ld.miss.error != 2'b00);
       if (fill_rsp[p].error != expect_error)
         fail($sformatf(
-             "id %0d error flag %0b, reference %0b", ld.id, fill_rsp[p].error, expect_error
-             ));
+             "id %0d error flag %0b, reference %0b", ld.id, fill_rsp[p].error, expect_error));
       if (!expect_error && fill_rsp[p].word != home_word(
               ld.line, ld.miss.gen, int'(ld.offset[OffW-1:3])
           ))
