@@ -129,9 +129,9 @@ and `make netlist-reset` the simulations of the small build's netlist
 (below). These need `FLOW_HOME`.
 
 In the last `.ci/run` of this release on a clean clone (8 cores, with other
-work on the machine), lint took 30 s, test 699 s with its image builds,
-elab 26 s, coverage 9 s, formal 78 s and mutants 776 s, and `make ci` 1,618 s,
-about 27 minutes in all. Before the start-up code of the top-level images was compiled without
+work on the machine), lint took 31 s, test 590 s with its image builds,
+elab 20 s, coverage 6 s, formal 58 s and mutants 740 s, and `make ci` 1,445 s,
+about 24 minutes in all. Before the start-up code of the top-level images was compiled without
 optimization, one image build alone took over 15 minutes.
 
 Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc,
