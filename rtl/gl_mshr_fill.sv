@@ -404,48 +404,44 @@ module gl_mshr_fill
   // WAKES
   // A failed line wakes its stores and atomic with the error in the cycle after its last
   // beat, from the registered list, so that targets merged with that beat are included.
-  logic                 failed_q;
-  logic    [FbIdxW-1:0] failed_entry_q;
-  logic                 void_q;
-  logic    [FbIdxW-1:0] void_entry_q;
+  logic              failed_q;
+  logic [FbIdxW-1:0] failed_entry_q;
+  logic              void_q;
+  logic [FbIdxW-1:0] void_entry_q;
 
-  gl_tgt_t [NumTgt-1:0] done_tgt;
-  gl_tgt_t [NumTgt-1:0] failed_tgt;
-  gl_tgt_t [NumTgt-1:0] void_tgt;
-  logic    [  CntW-1:0] done_count;
-  logic    [  CntW-1:0] failed_count;
-  logic    [  CntW-1:0] void_count;
-  logic                 done_wakes;
+  typedef struct packed {
+    logic [NumSt-1:0] st;
+    logic             amo;
+  } wake_t;
 
-  always_comb begin
-    done_tgt       = tgt_q[inst_done_entry_i];
-    done_count     = count_q[inst_done_entry_i];
-    done_wakes     = inst_done_i && st_q[inst_done_entry_i] == FbInst && !inst_done_taken_i;
-    failed_tgt     = tgt_q[failed_entry_q];
-    failed_count   = count_q[failed_entry_q];
-    void_tgt       = tgt_q[void_entry_q];
-    void_count     = count_q[void_entry_q];
-    st_wake_o      = '0;
-    st_wake_err_o  = '0;
-    amo_wake_o     = 1'b0;
-    amo_wake_err_o = 1'b0;
+  // the store buffer entries and the atomic among a list's targets
+  function automatic wake_t wakes_of(gl_tgt_t [NumTgt-1:0] tgt, logic [CntW-1:0] count);
+    wake_t wake;
+    wake = '0;
     for (int unsigned t = 0; t < NumTgt; t++) begin
-      if (done_wakes && t < 32'(done_count)) begin
-        if (done_tgt[t].kind == TgtStore && 32'(done_tgt[t].id) < NumSt)
-          st_wake_o[done_tgt[t].id[StIdxW-1:0]] = 1'b1;
-        if (done_tgt[t].kind == TgtAmo) amo_wake_o = 1'b1;
-      end
-      if (failed_q && t < 32'(failed_count)) begin
-        if (failed_tgt[t].kind == TgtStore && 32'(failed_tgt[t].id) < NumSt)
-          st_wake_err_o[failed_tgt[t].id[StIdxW-1:0]] = 1'b1;
-        if (failed_tgt[t].kind == TgtAmo) amo_wake_err_o = 1'b1;
-      end
-      if (void_q && t < 32'(void_count)) begin
-        if (void_tgt[t].kind == TgtStore && 32'(void_tgt[t].id) < NumSt)
-          st_wake_o[void_tgt[t].id[StIdxW-1:0]] = 1'b1;
-        if (void_tgt[t].kind == TgtAmo) amo_wake_o = 1'b1;
+      if (t < 32'(count)) begin
+        if (tgt[t].kind == TgtStore && 32'(tgt[t].id) < NumSt)
+          wake.st[tgt[t].id[StIdxW-1:0]] = 1'b1;
+        if (tgt[t].kind == TgtAmo) wake.amo = 1'b1;
       end
     end
+    return wake;
+  endfunction
+
+  logic  done_wakes;
+  wake_t done_wake;
+  wake_t failed_wake;
+  wake_t void_wake;
+
+  always_comb begin
+    done_wakes = inst_done_i && st_q[inst_done_entry_i] == FbInst && !inst_done_taken_i;
+    done_wake = done_wakes ? wakes_of(tgt_q[inst_done_entry_i], count_q[inst_done_entry_i]) : '0;
+    failed_wake = failed_q ? wakes_of(tgt_q[failed_entry_q], count_q[failed_entry_q]) : '0;
+    void_wake = void_q ? wakes_of(tgt_q[void_entry_q], count_q[void_entry_q]) : '0;
+    st_wake_o = done_wake.st | void_wake.st;
+    amo_wake_o = done_wake.amo | void_wake.amo;
+    st_wake_err_o = failed_wake.st;
+    amo_wake_err_o = failed_wake.amo;
   end
 
   // REGISTERS
