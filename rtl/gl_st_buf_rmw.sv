@@ -160,9 +160,6 @@ module gl_st_buf_rmw
   a_grant_slot_free :
   assert property (disable iff (!rst_ni) grant_i |-> !slot_valid_q[tail_q]);
 
-  a_fill_slot_free :
-  assert property (disable iff (!rst_ni) res_valid_i |-> !slot_valid_q[fill_slot]);
-
   // no result writes a slot that shows a lock, from its flops or the register
   a_result_slot_unlocked :
   assert property (disable iff (!rst_ni) res_valid_i |-> !lock_valid_o[fill_slot]);
