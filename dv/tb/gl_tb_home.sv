@@ -194,6 +194,10 @@ module gl_tb_home
   longint unsigned wbgo_mark[int][$];  // the reference model's performed mark at each
   bit error_next_read;
   gl_rsp_in_flit_t stray_rsp[$];  // flits the cache does not expect, sent without bookkeeping  // the next read of the cache answered from memory gets the error flag
+  gl_dat_in_flit_t stray_dat[$];  // CompData beats the cache does not expect, sent without bookkeeping
+  gl_snp_flit_t stray_snp[$];  // snoops that break H6, sent without bookkeeping
+  longint unsigned strays_sent;  // flits sent from the three stray queues
+  longint unsigned stray_arrival;  // cycle the last of them reached the cache
 
   // GRANT FAULTS
   // The next read of the cache for bad_grant_line is answered with a grant that does not fit it.
@@ -1349,11 +1353,19 @@ module gl_tb_home
           if (!dut_snoop[int'(flit.snp_id)].ghost)
             gl_ref_line_event(64'(flit.line), int'(EvSnoopIn), 64'(cycle + 1));
         end
+      end else if (snp_q.size() == 0 && stray_snp.size() != 0 && credits[0] != 0) begin
+        credits[0]--;
+        snp_valid_d <= 1'b1;
+        snp_flit_d  <= stray_snp.pop_front();
+        strays_sent++;
+        stray_arrival = cycle + 1;
       end
       if (rsp_q.size() == 0 && stray_rsp.size() != 0 && credits[1] != 0) begin
         credits[1]--;
         rsp_in_valid_d <= 1'b1;
         rsp_in_flit_d  <= stray_rsp.pop_front();
+        strays_sent++;
+        stray_arrival = cycle + 1;
       end else if (rsp_q.size() != 0 && credits[1] != 0 && !rng.chance(bubble_pct)) begin
         gl_rsp_in_flit_t flit = rsp_q.pop_front();
         credits[1]--;
@@ -1404,6 +1416,12 @@ module gl_tb_home
           if (first_fill_cycle == 0) first_fill_cycle = cycle + 1;
           last_fill_cycle = cycle + 1;
         end
+      end else if (dat_ready() < 0 && stray_dat.size() != 0 && credits[2] != 0) begin
+        credits[2]--;
+        dat_in_valid_d <= 1'b1;
+        dat_in_flit_d  <= stray_dat.pop_front();
+        strays_sent++;
+        stray_arrival = cycle + 1;
       end
     end
   endtask

@@ -1034,6 +1034,7 @@ module gl_tb_top
       else if (checks_test(test)) run_directed_checks();
       else if (amo_test(test)) run_directed_amo();
       else if (kills_test(test)) run_directed_kills();
+      else if (fabric_test(test)) run_directed_fabric();
       else run_directed();
     end
 
@@ -1090,5 +1091,6 @@ module gl_tb_top
   `include "gl_tb_directed_grants.svh"
   `include "gl_tb_directed_races.svh"
   `include "gl_tb_directed_kills.svh"
+  `include "gl_tb_directed_fabric.svh"
 
 endmodule
