@@ -194,7 +194,8 @@
   // OWED LINES UNDER THE SNOOP BOUND
   // Sixteen lines in M are read by peers with ReadShared, so a SnpShared arrives every 4 cycles,
   // while the home returns no REQ or DAT out credit and notices are stopped. Every SnpResp must
-  // come within snoop_bound cycles of its snoop, with more than eight lines owing data at once.
+  // come within snoop_bound cycles of its snoop. The home must at some point wait for the data
+  // of more than eight lines besides those the snoop data buffer lines can hold.
   // DAT out then opens, and each snoop must get its two SnpData beats once, under its own id,
   // with the line's latest data, which the home checks against the reference model.
   bit owed_watch;
@@ -259,7 +260,8 @@
       owed_watch = 1'b0;
       expect_at_least($sformatf("round %0d: snoops sent with DAT out stopped", r),
                       u_home.snoops_sent - snoops_before, 16);
-      expect_at_least($sformatf("round %0d: lines owing snoop data at once", r), owed_most, 9);
+      expect_at_least($sformatf("round %0d: lines owing snoop data at once", r), owed_most,
+                      9 + Cfg.NumSnpDataBuf);
       if (owed_most > most) most = owed_most;
 
       // owed data once DAT out opens
