@@ -1352,6 +1352,12 @@ reference model must accept both.
        ``EvnSnoop`` notice, since loads may have read the critical beat.
    * - Snoops to different lines
      - Answered in any order.
+   * - Snoop and a line whose data is still owed to an earlier snoop, or a
+       snoop with the ``snp_id`` of such a snoop
+     - A protocol error of the home (chapter "Fabric protocol", section
+       "Cache transitions"). The later snoop is dropped with
+       ``ERR_STATUS.PROTOCOL`` set and gets no SnpResp and no data. The
+       earlier snoop's data is sent once.
 
 Performance
 -----------

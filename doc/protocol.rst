@@ -35,6 +35,8 @@ A transaction of the cache is named by ``txn``, which is ``{victim, index}``.
 With ``victim`` low, ``index`` is the MSHR that sent the read or upgrade. With
 ``victim`` high, it is the victim buffer entry of a WriteBack or WriteClean.
 A snoop is named by the home's ``snp_id``, which the cache returns unchanged.
+The home can have up to 64 snoops open at a cache, one per ``snp_id``, and
+the cache keeps the data it still owes a snoop under that id (H6).
 
 REQ (``gl_req_flit_t``)
 
@@ -181,8 +183,8 @@ victim         victim buffer (WriteBack),   WbGo and the WbData sent, or WbStale
                line I
 clean pin      victim buffer (WriteClean),  WbGo and the WbData sent, or WbStale
                line M or O in its way
-owing          way in O or I                the SnpData read out into a snoop data
-                                            buffer
+owing          way in O or I, or a fill     the SnpData read out into a snoop data
+               buffer line                  buffer
 ============== ============================ ==========================================
 
 A victim or clean pin entry that a snoop has hit is stale. A stale entry sends
@@ -237,7 +239,7 @@ install wait      as the stable row of  as the stable row of  I, the install
 victim            I, data, entry stale  I, data, entry stale  I, entry stale
 clean pin in M    O, data, entry stays  I, data, entry stale  I, entry stale
 clean pin in O    O, data, entry stays  I, data, entry stale  I, entry stale
-owing             protocol error        protocol error        protocol error
+owing             dropped, error        dropped, error        dropped, error
 hold window open  waits in the snoop    waits                 waits
 on the line       wait slot
 ================= ===================== ===================== =====================
@@ -245,10 +247,23 @@ on the line       wait slot
 SnpInvalid drops dirty data without sending it. The home sends it to an O
 owner only when another holder upgrades, and that holder's copy is the same
 data and becomes M. SnpInvalid never meets M in a correct home, because M has
-no other holder that could upgrade, but the table still defines the answer. Every snoop gets exactly one SnpResp. Data for it comes
-from a snoop data buffer, or from the victim or fill buffer entry itself, so the
-response never waits behind WbData. A snoop that hits a victim answers with the
-victim's data and leaves the entry stale.
+no other holder that could upgrade, but the table still defines the answer.
+Every snoop that is not a protocol error gets exactly one SnpResp. Data for it
+comes from a snoop data buffer, or from the victim or fill buffer entry itself,
+so the response never waits behind WbData. A snoop that hits a victim answers
+with the victim's data and leaves the entry stale.
+
+Two snoops are protocol errors, because a home that keeps H6 never sends them.
+
+* A snoop on a line that is owing, whether its data waits in a way whose tag
+  matches (in O, or left in I) or in a fill buffer line.
+* A snoop whose ``snp_id`` is that of a snoop whose data is still owed at the
+  cache, whatever its line.
+
+The cache drops such a snoop and sets the sticky protocol error bit, as for
+any other error (see below). The snoop gets no SnpResp and no data, and no
+state changes for it. The earlier snoop is answered as before, and its data
+is sent once.
 
 Responses. The cache finds the MSHR or victim buffer entry by ``txn``. An
 arriving flit that the entry does not expect is a protocol error.
@@ -439,9 +454,10 @@ The home cannot tell E from M, and after a WriteClean its owner may be clean.
   ignored.
 * H5. The home always sinks RSP and DAT flits. SnpData may arrive before its
   SnpResp, and the home keeps it until the response is in.
-* H6. The home never has two snoops open for one line at one cache. A snoop is
-  complete when its SnpResp and, if flagged, both beats of its SnpData have
-  arrived.
+* H6. The home never has two snoops open for one line at one cache, and it
+  never sends a ``snp_id`` to a cache while the snoop that last carried it
+  there is open. A snoop is complete when its SnpResp and, if flagged, both
+  beats of its SnpData have arrived.
 * H7. Grants, given when every snoop of the transaction is complete:
 
   ============================ ================================== ===============================

@@ -32,7 +32,8 @@ buffers, the RSP queue and the notice queue.
      - T2: the T2 register, tag, state and micro-tag writes, messages, store
        results and permission misses
    * - ``gl_coh_track``
-     - install passes of the fill buffer lines, owed data slots
+     - install passes of the fill buffer lines, owed data slots and their
+       read-out order
    * - ``gl_coh_buf``
      - victim buffer, snoop data buffer, bank queue, DAT out
    * - ``gl_coh_notice``
@@ -107,7 +108,7 @@ source in this list that can go is admitted.
    * - owed read-out, oldest owed line first
      - a snoop data buffer line
    * - SNP in
-     - an RSP slot and an owed data slot
+     - an RSP slot
    * - second install pass
      - nothing, or a store lock slot when it grants a store entry
    * - install channel
@@ -192,19 +193,29 @@ Owed data
 
 A snoop whose data finds no free snoop data buffer line in T1 is answered at
 once and leaves its data where it is, in its way (with the owing flag) or in
-its fill buffer line. One of eight owed data slots (``NumOwed``) holds the
-snoop id and the place. Every snoop reserves a slot at T0, so a snoop stops
-at T0 only when eight owed lines already wait behind a stopped DAT out. The
-owed read-out later copies the data into a snoop data buffer line, from the
-banks for a way and straight from the line for a fill buffer line, and DAT
-out sends it as SnpData.
+its fill buffer line. The owed read-out later copies the data into a snoop
+data buffer line, from the banks for a way and straight from the line for a
+fill buffer line, and DAT out sends it as SnpData.
+
+Every snoop id has an owed data slot of its own, 64 in all, indexed by
+``snp_id``. The T2 that leaves a snoop's data behind writes the slot with
+the place of the data (set and way, or the fill buffer line), and the T2 of
+the read-out frees it. The home has at most one snoop open per id
+(obligation H6 in the chapter "Fabric protocol"), so every snoop finds its
+slot free and reserves nothing for its data at T0. SNP in therefore waits at
+T0 only for an RSP slot, however many owed lines wait behind a stopped DAT
+out. A snoop that arrives with the id of a slot still in use is a protocol
+error, which T1 drops (see "T1: compare and decide").
 
 Owed data must reach the home in bounded time, because the home keeps the
 line busy until it arrives. Three rules give the bound.
 
 * Owed lines are read out oldest first, in the order of the T2 cycles that
-  left them owed. An age matrix over the slots picks the oldest line whose
-  read-out is not already in the pipe.
+  left them owed. T2 pushes the snoop id into a FIFO of 64 ids as it writes
+  the slot, and the read-out takes the id at the head, which leaves the FIFO
+  when the read-out is admitted. A read-out is never sent back to waiting,
+  and one that goes back to T0 waits in the replay register, so the next
+  read-out can go as soon as another snoop data buffer line is free.
 * While an owed line waits for its read-out, a snoop in T1 takes no snoop
   data buffer line, and its data is owed too. A newer snoop therefore never
   takes the line that an older one waits for.
@@ -239,18 +250,26 @@ line while it waits.
    * - from a free snoop data buffer line to the next read-out, ``Gap``
      - 17
      - 17
-   * - ``OwedBound`` = 5 ``Occupy`` + 4 ``Gap``
-     - 223
-     - 173
+   * - read-outs each snoop data buffer line takes ahead of the line,
+       ``Rounds`` = 64 / ``NumSnpDataBuf``, rounded up
+     - 32
+     - 32
+   * - ``OwedBound`` = (``Rounds`` + 1) ``Occupy`` + ``Rounds`` ``Gap``
+     - 1,567
+     - 1,237
 
 We reason as follows.
 
-* An owed line has at most seven older owed lines, since there are eight
-  slots, and at most two lines already in the snoop data buffer. No other
-  snoop takes a snoop data buffer line while it waits. It is therefore at
-  most the tenth line through the two snoop data buffer lines, and its own
-  line is claimed after at most four occupancies and four gaps of the
-  slower buffer line, plus its own occupancy.
+* While owed lines wait, each snoop data buffer line takes a read-out at
+  least once per ``Occupy`` + ``Gap``. A line that is busy when an owed line
+  appears frees within one ``Occupy``, and a free line takes the next
+  read-out within one ``Gap``. The ``NumSnpDataBuf`` lines together have
+  therefore admitted ``Rounds`` x ``NumSnpDataBuf`` read-outs within
+  ``Rounds`` (``Occupy`` + ``Gap``) cycles.
+* An owed line has at most 63 older owed lines, one for each other snoop
+  id, and no other snoop takes a snoop data buffer line while it waits. Its
+  read-out is therefore at most the 64th admitted from the cycle it became
+  owed, and its last beat leaves one ``Occupy`` after that.
 * ``Occupy`` runs from the read-out's admission to the last beat on DAT
   out. T0 to T2 takes 2 cycles, or 4 with one return through the replay
   register (a second return cannot happen, since T0 admits nothing in the
@@ -309,7 +328,7 @@ Before these rules, the same test measured 244 cycles in the large build.
    * - longest from the owing write to the last beat, cycles
      - 42
      - 42
-   * - the same without the stalls, cycles (bound 223 / 173)
+   * - the same without the stalls, cycles (bound 1,567 / 1,237)
      - 31
      - 30
 
@@ -359,6 +378,14 @@ I), the victim buffer (unless already stale).
      - I, data
      - I
 
+* A snoop on an owing line, or with the id of an owed data slot in use, is
+  a protocol error of the home (chapter "Fabric protocol", section "Cache
+  transitions"). The line is owing when a way whose tag matches has its
+  owing flag set, in any state, or when a fill buffer line of the line owes
+  snoop data. The id check also sees the slot that T2 writes in the same
+  cycle. T1 drops such a snoop ahead of the lock check: it reaches no T2,
+  gets no SnpResp and no data, gives its RSP slot back and raises
+  ``err_proto_o`` in the next cycle.
 * A snoop whose line is locked or held moves to a wait slot and is woken
   when the line is free. While any snoop waits, ``snp_wait_o`` is high and
   T0 admits no store or atomic op, except an SC with a valid reservation on
@@ -622,7 +649,8 @@ T2: writes and messages
    * - snoop
      - state and owing flag of the hit way, or ``fb_snoop_o``, or the victim
        buffer entry marked stale; SnpResp queued; snoop read queued or fill
-       buffer data copied to the snoop data buffer; ``EvnSnoop`` notice when
+       buffer data copied to the snoop data buffer, or the owed data slot
+       written and its id queued for the read-out; ``EvnSnoop`` notice when
        a valid line becomes I
    * - first pass
      - whole row written with the new tag in the victim way and the victim's
@@ -640,7 +668,7 @@ T2: writes and messages
        the victim buffer line and REQ slot reserved at T0 given back
    * - owed read-out
      - snoop read queued and owing flag cleared, or fill buffer data copied
-       to the snoop data buffer
+       to the snoop data buffer, and the owed data slot freed
    * - store op
      - ``st_res_o``, and ``perm_req_o`` for a permission miss; state M for a
        grant on a line in E
