@@ -145,12 +145,6 @@ module gl_coh
   localparam int unsigned SdbW = (NumSdb > 1) ? $clog2(NumSdb) : 1;
   localparam int unsigned FbW = (NumFb > 1) ? $clog2(NumFb) : 1;
 
-  // Owed data slots. A snoop takes one in T0 and gives it back in T2 unless
-  // its data stays behind in a way or a fill buffer line. Eight cover the
-  // snoops in the pipe and in the wait slots with room to spare, so a snoop
-  // stops at T0 only after eight owed lines pile up behind a stopped DAT out.
-  localparam int unsigned NumOwed = 8;
-  localparam int unsigned OwedW = $clog2(NumOwed);
   localparam int unsigned RspDepth = 4;
   localparam int unsigned RspCntW = $clog2(RspDepth + 1);
 
@@ -164,7 +158,6 @@ module gl_coh
     logic [WayW-1:0]   way;     // owing way of a read-out
     logic              in_fb;   // owed data is in the fill buffer line
     logic [VbW-1:0]    vb;      // reserved victim buffer line
-    logic [OwedW-1:0]  owed;    // reserved or read-out owed slot
     logic [SdbW-1:0]   sdb;     // reserved snoop data buffer line
     logic [StBufW-1:0] entry;   // store buffer entry
     gl_amo_op_kind_e   amo;
@@ -211,16 +204,18 @@ module gl_coh
   logic                                     inst_admit_stop;
   logic                                     inst_no_room;
   logic                                     amo_wait_write;
-  logic                                     t0_snoop;
   logic                                     t0_pass1;
   logic                                     t0_pass2;
   logic             [  NumVb-1:0]           vb_resv;
   logic             [ NumSdb-1:0]           sdb_first;
   logic             [ NumSdb-1:0]           sdb_owed_claim;
-  logic             [NumOwed-1:0]           owed_busy;
+  logic                                     owed_take;
 
   // T1 SIGNALS
+  // The T1 valid is read by the assertions only.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                     t1_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   op_t                                      t1_op;
   logic                                     bounce;
   logic                                     t1_to_t2;
@@ -228,6 +223,9 @@ module gl_coh
   logic                                     fill_retry;
   logic                                     pass2_back;
   logic                                     wbgo_back;
+  logic                                     snoop_drop;
+  logic                                     snoop_err;
+  logic                                     id_owed;
   dec_t                                     dec;
   logic             [ NumSdb-1:0]           t1_sdb_claim;
 
@@ -236,7 +234,6 @@ module gl_coh
   logic             [   SetW-1:0]           t2_set;
   logic                                     t2_row_write;
   logic                                     t2_owed;
-  logic             [  OwedW-1:0]           t2_owed_index;
   logic                                     fill_written;
   logic                                     resv_done;
   logic                                     fill_drop;
@@ -271,7 +268,6 @@ module gl_coh
   logic             [   SdbW-1:0]           sdb_index;
   logic             [    FbW-1:0]           sdb_copy_fb;
   logic                                     owed_set;
-  logic                                     owed_owe;
   logic                                     owed_in_fb_t2;
   logic             [   RowW-1:0]           owed_row_t2;
   logic             [    FbW-1:0]           owed_fb_t2;
@@ -294,11 +290,8 @@ module gl_coh
   logic             [  NumFb-1:0]           fb_filling;
   logic             [  NumFb-1:0][WayW-1:0] fb_way;
   logic             [  NumFb-1:0]           fb_owes;
-  logic                                     owed_room;
-  logic             [  OwedW-1:0]           owed_free_index;
   logic                                     owed_req;
   logic             [ NumSdb-1:0]           sdb_free_snoop;
-  logic             [  OwedW-1:0]           owed_index;
   logic                                     owed_in_fb;
   logic             [   RowW-1:0]           owed_row;
   logic             [    FbW-1:0]           owed_fb;
@@ -318,66 +311,59 @@ module gl_coh
   gl_coh_admit #(
     .Cfg     (Cfg),
     .op_t    (op_t),
-    .NumOwed (NumOwed),
     .RspDepth(RspDepth)
   ) u_admit (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .snp_valid_i      (snp_valid_i),
-    .snp_i            (snp_i),
-    .snp_stop_o       (snp_stop_o),
-    .inst_valid_i     (inst_admit_valid),
-    .inst_i           (inst_i),
-    .inst_stop_o      (inst_admit_stop),
-    .st_op_valid_i    (st_op_valid_i),
-    .st_op_i          (st_op_i),
-    .st_op_stop_o     (st_op_stop_o),
-    .amo_op_valid_i   (amo_op_valid_i),
-    .amo_op_i         (amo_op_i),
-    .amo_op_stop_o    (amo_op_stop_o),
-    .fb_line_i        (fb_line_i),
-    .pass2_req_i      (pass2_ready),
-    .retry_req_i      (retry_req),
-    .owed_req_i       (owed_req),
-    .owed_index_i     (owed_index),
-    .owed_in_fb_i     (owed_in_fb),
-    .owed_row_i       (owed_row),
-    .owed_fb_i        (owed_fb),
-    .owed_id_i        (owed_id),
-    .wbgo_req_i       (wbgo_req),
-    .vb_line_i        (vb_line_o),
-    .vb_way_i         (vb_way),
-    .vb_free_i        (vb_free),
-    .sdb_free_i       (sdb_free),
-    .owed_room_i      (owed_room),
-    .owed_free_index_i(owed_free_index),
-    .rsp_count_i      (rsp_count),
-    .req_count_i      (req_count_i),
-    .rsp_sent_i       (rsp_push),
-    .req_back_i       (fill_retry),
-    .req_used_i       (resv_done),
-    .lock_valid_i     (lock_valid_i),
-    .lock_line_i      (lock_line_i),
-    .snp_wait_o       (snp_wait_o),
-    .t1_valid_i       (t1_valid),
-    .t1_op_i          (t1_op),
-    .bounce_i         (bounce),
-    .parks_i          (t1_parks),
-    .t2_row_write_i   (t2_row_write),
-    .t2_owed_i        (t2_owed),
-    .t2_owed_index_i  (t2_owed_index),
-    .take_o           (t0_take),
-    .op_o             (t0_op_admit),
-    .sh_rd_o          (sh_rd_o),
-    .sh_rd_set_o      (sh_rd_set_o),
-    .snoop_o          (t0_snoop),
-    .pass1_o          (t0_pass1),
-    .pass2_o          (t0_pass2),
-    .vb_resv_o        (vb_resv),
-    .wbgo_take_o      (wbgo_take),
-    .sdb_first_o      (sdb_first),
-    .sdb_owed_claim_o (sdb_owed_claim),
-    .owed_busy_o      (owed_busy)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .snp_valid_i     (snp_valid_i),
+    .snp_i           (snp_i),
+    .snp_stop_o      (snp_stop_o),
+    .inst_valid_i    (inst_admit_valid),
+    .inst_i          (inst_i),
+    .inst_stop_o     (inst_admit_stop),
+    .st_op_valid_i   (st_op_valid_i),
+    .st_op_i         (st_op_i),
+    .st_op_stop_o    (st_op_stop_o),
+    .amo_op_valid_i  (amo_op_valid_i),
+    .amo_op_i        (amo_op_i),
+    .amo_op_stop_o   (amo_op_stop_o),
+    .fb_line_i       (fb_line_i),
+    .pass2_req_i     (pass2_ready),
+    .retry_req_i     (retry_req),
+    .owed_req_i      (owed_req),
+    .owed_in_fb_i    (owed_in_fb),
+    .owed_row_i      (owed_row),
+    .owed_fb_i       (owed_fb),
+    .owed_id_i       (owed_id),
+    .wbgo_req_i      (wbgo_req),
+    .vb_line_i       (vb_line_o),
+    .vb_way_i        (vb_way),
+    .vb_free_i       (vb_free),
+    .sdb_free_i      (sdb_free),
+    .rsp_count_i     (rsp_count),
+    .req_count_i     (req_count_i),
+    .rsp_sent_i      (rsp_push),
+    .rsp_back_i      (snoop_drop),
+    .req_back_i      (fill_retry),
+    .req_used_i      (resv_done),
+    .lock_valid_i    (lock_valid_i),
+    .lock_line_i     (lock_line_i),
+    .snp_wait_o      (snp_wait_o),
+    .t1_op_i         (t1_op),
+    .bounce_i        (bounce),
+    .parks_i         (t1_parks),
+    .t2_row_write_i  (t2_row_write),
+    .take_o          (t0_take),
+    .op_o            (t0_op_admit),
+    .sh_rd_o         (sh_rd_o),
+    .sh_rd_set_o     (sh_rd_set_o),
+    .pass1_o         (t0_pass1),
+    .pass2_o         (t0_pass2),
+    .vb_resv_o       (vb_resv),
+    .wbgo_take_o     (wbgo_take),
+    .sdb_first_o     (sdb_first),
+    .sdb_owed_claim_o(sdb_owed_claim),
+    .owed_take_o     (owed_take)
   );
 
   // ------------------------------------------------------------------------
@@ -468,6 +454,7 @@ module gl_coh
     .lock_way_i    (lock_way_i),
     .sdb_free_i    (sdb_free_snoop),
     .sdb_first_i   (sdb_first),
+    .id_owed_i     (id_owed),
     .t2_valid_i    (t2_valid),
     .t2_set_i      (t2_set),
     .t1_valid_o    (t1_valid),
@@ -478,6 +465,8 @@ module gl_coh
     .fill_retry_o  (fill_retry),
     .pass2_back_o  (pass2_back),
     .wbgo_back_o   (wbgo_back),
+    .drop_o        (snoop_drop),
+    .drop_err_o    (snoop_err),
     .dec_o         (dec),
     .sdb_claim_o   (t1_sdb_claim)
   );
@@ -485,10 +474,9 @@ module gl_coh
   // ------------------------------------------------------------------------
   // T2 WRITES AND MESSAGES
   gl_coh_write #(
-    .Cfg    (Cfg),
-    .op_t   (op_t),
-    .dec_t  (dec_t),
-    .NumOwed(NumOwed)
+    .Cfg  (Cfg),
+    .op_t (op_t),
+    .dec_t(dec_t)
   ) u_write (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -502,7 +490,6 @@ module gl_coh
     .t2_set_o           (t2_set),
     .row_write_o        (t2_row_write),
     .owed_done_o        (t2_owed),
-    .owed_index_o       (t2_owed_index),
     .row_wr_o           (row_wr_o),
     .row_wr_set_o       (row_wr_set_o),
     .row_wr_row_o       (row_wr_row_o),
@@ -575,7 +562,6 @@ module gl_coh
     .sdb_index_o        (sdb_index),
     .sdb_copy_fb_o      (sdb_copy_fb),
     .owed_set_o         (owed_set),
-    .owed_owe_o         (owed_owe),
     .owed_in_fb_o       (owed_in_fb_t2),
     .owed_row_o         (owed_row_t2),
     .owed_fb_o          (owed_fb_t2)
@@ -656,51 +642,46 @@ module gl_coh
   );
 
   gl_coh_track #(
-    .Cfg    (Cfg),
-    .NumOwed(NumOwed)
+    .Cfg(Cfg)
   ) u_track (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .pass1_i          (t0_pass1),
-    .pass1_index_i    (t0_op.index),
-    .pass2_i          (t0_pass2),
-    .pass2_index_i    (t0_op.index[FbW-1:0]),
-    .retry_i          (fill_retry),
-    .retry_index_i    (t1_op.index[FbW-1:0]),
-    .back_i           (pass2_back),
-    .back_index_i     (t1_op.index[FbW-1:0]),
-    .written_i        (fill_written),
-    .written_drop_i   (fill_drop),
-    .written_index_i  (fill_index),
-    .written_way_i    (fill_way),
-    .landed_i         (fill_landed),
-    .landed_index_i   (fill_landed_index),
-    .done_i           (fill_done),
-    .done_index_i     (fill_index),
-    .pass2_req_o      (pass2_req),
-    .retry_req_o      (retry_req),
-    .filling_o        (fb_filling),
-    .way_o            (fb_way),
-    .owes_o           (fb_owes),
-    .owed_resv_i      (t0_snoop),
-    .owed_room_o      (owed_room),
-    .owed_free_index_o(owed_free_index),
-    .owed_set_i       (owed_set),
-    .owed_set_index_i (t2_owed_index),
-    .owed_set_owe_i   (owed_owe),
-    .owed_set_in_fb_i (owed_in_fb_t2),
-    .owed_set_row_i   (owed_row_t2),
-    .owed_set_fb_i    (owed_fb_t2),
-    .owed_set_id_i    (t2_snp_id),
-    .owed_busy_i      (owed_busy),
-    .owed_req_o       (owed_req),
-    .owed_index_o     (owed_index),
-    .owed_in_fb_o     (owed_in_fb),
-    .owed_row_o       (owed_row),
-    .owed_fb_o        (owed_fb),
-    .owed_id_o        (owed_id),
-    .owed_done_i      (t2_owed),
-    .owed_done_index_i(t2_owed_index)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .pass1_i         (t0_pass1),
+    .pass1_index_i   (t0_op.index),
+    .pass2_i         (t0_pass2),
+    .pass2_index_i   (t0_op.index[FbW-1:0]),
+    .retry_i         (fill_retry),
+    .retry_index_i   (t1_op.index[FbW-1:0]),
+    .back_i          (pass2_back),
+    .back_index_i    (t1_op.index[FbW-1:0]),
+    .written_i       (fill_written),
+    .written_drop_i  (fill_drop),
+    .written_index_i (fill_index),
+    .written_way_i   (fill_way),
+    .landed_i        (fill_landed),
+    .landed_index_i  (fill_landed_index),
+    .done_i          (fill_done),
+    .done_index_i    (fill_index),
+    .pass2_req_o     (pass2_req),
+    .retry_req_o     (retry_req),
+    .filling_o       (fb_filling),
+    .way_o           (fb_way),
+    .owes_o          (fb_owes),
+    .owed_set_i      (owed_set),
+    .owed_set_id_i   (t2_snp_id),
+    .owed_set_in_fb_i(owed_in_fb_t2),
+    .owed_set_row_i  (owed_row_t2),
+    .owed_set_fb_i   (owed_fb_t2),
+    .owed_take_i     (owed_take),
+    .owed_req_o      (owed_req),
+    .owed_in_fb_o    (owed_in_fb),
+    .owed_row_o      (owed_row),
+    .owed_fb_o       (owed_fb),
+    .owed_id_o       (owed_id),
+    .owed_done_i     (t2_owed),
+    .owed_done_id_i  (t2_snp_id),
+    .check_id_i      (t1_op.snp_id),
+    .check_owed_o    (id_owed)
   );
 
   // ------------------------------------------------------------------------
@@ -768,8 +749,9 @@ module gl_coh
   // it cannot take the line that the older owed data is due.
   assign sdb_free_snoop = owed_req ? '0 : sdb_free;
 
-  // A WbGo or WbStale out of turn, or a Comp for a line no longer in S or O.
-  assign err_proto_o = buf_err | upg_lost;
+  // A WbGo or WbStale out of turn, a Comp for a line no longer in S or O, or
+  // a snoop dropped in T1.
+  assign err_proto_o = buf_err | upg_lost | snoop_err;
 
   // ------------------------------------------------------------------------
   // ASSERTIONS
@@ -863,10 +845,11 @@ module gl_coh
   // Counted per snoop id over the cycles since the line became owed, leaving
   // out the stalls: a refused line port request, or a stopped beat on DAT
   // out. The terms are those of the state pipe chapter.
+  localparam int unsigned NumSnpIds = 2 ** SnpIdW;
   localparam int unsigned OwedOccupy = 2 * NumFb + NumVb + NumSdb + 13;
   localparam int unsigned OwedGap = 3 * NumLocks + 5;
-  localparam int unsigned OwedBound = 5 * OwedOccupy + 4 * OwedGap;
-  localparam int unsigned NumSnpIds = 2 ** SnpIdW;
+  localparam int unsigned OwedRounds = (NumSnpIds + NumSdb - 1) / NumSdb;
+  localparam int unsigned OwedBound = (OwedRounds + 1) * OwedOccupy + OwedRounds * OwedGap;
   localparam int unsigned OwedAgeW = 16;
 
   logic [NumSnpIds-1:0]               owed_open_q;
@@ -887,7 +870,7 @@ module gl_coh
         if (owed_open_q[i] && !owed_stall) owed_age_q[i] <= owed_age_q[i] + 1'b1;
       end
       if (owed_leaves) owed_open_q[dat_o.id] <= 1'b0;
-      if (owed_set && owed_owe) begin
+      if (owed_set) begin
         owed_open_q[t2_snp_id] <= 1'b1;
         owed_age_q[t2_snp_id]  <= '0;
       end

@@ -5,13 +5,11 @@ module gl_coh_admit
 #(
   parameter gl_cfg_t Cfg = GlCfgLarge,
   parameter type op_t = logic,
-  parameter int unsigned NumOwed = 8,
   parameter int unsigned RspDepth = 4,
   localparam int unsigned NumFb = Cfg.NumFillBuf,
   localparam int unsigned NumVb = Cfg.NumVictBuf,
   localparam int unsigned NumSdb = Cfg.NumSnpDataBuf,
   localparam int unsigned FbW = (NumFb > 1) ? $clog2(NumFb) : 1,
-  localparam int unsigned OwedW = $clog2(NumOwed),
   localparam int unsigned RowW = SetW + WayW,
   localparam int unsigned RspCntW = $clog2(RspDepth + 1)
 ) (
@@ -38,7 +36,6 @@ module gl_coh_admit
   input  logic         [ NumFb-1:0]            pass2_req_i,
   input  logic         [ NumFb-1:0]            retry_req_i,
   input  logic                                 owed_req_i,
-  input  logic         [ OwedW-1:0]            owed_index_i,
   input  logic                                 owed_in_fb_i,
   input  logic         [  RowW-1:0]            owed_row_i,
   input  logic         [   FbW-1:0]            owed_fb_i,
@@ -50,13 +47,12 @@ module gl_coh_admit
   // ROOM DOWNSTREAM
   input logic [       NumVb-1:0] vb_free_i,
   input logic [      NumSdb-1:0] sdb_free_i,
-  input logic                    owed_room_i,
-  input logic [       OwedW-1:0] owed_free_index_i,
   input logic [     RspCntW-1:0] rsp_count_i,
   input logic [CohReqCountW-1:0] req_count_i,
-  input logic                    rsp_sent_i,         // SnpResp pushed in T2
-  input logic                    req_back_i,         // first pass found no victim in T1
-  input logic                    req_used_i,         // first pass in T2
+  input logic                    rsp_sent_i,   // SnpResp pushed in T2
+  input logic                    rsp_back_i,   // snoop dropped in T1
+  input logic                    req_back_i,   // first pass found no victim in T1
+  input logic                    req_used_i,   // first pass in T2
 
   // LINE LOCKS
   input  logic [NumLocks-1:0]            lock_valid_i,
@@ -64,27 +60,23 @@ module gl_coh_admit
   output logic                           snp_wait_o,
 
   // LATER STAGES
-  input logic             t1_valid_i,
-  input op_t              t1_op_i,
-  input logic             bounce_i,
-  input logic             parks_i,         // snoop in T1 met a locked line
-  input logic             t2_row_write_i,
-  input logic             t2_owed_i,
-  input logic [OwedW-1:0] t2_owed_index_i,
+  input op_t  t1_op_i,
+  input logic bounce_i,
+  input logic parks_i,        // snoop in T1 met a locked line
+  input logic t2_row_write_i,
 
   // ADMITTED OPERATION
-  output logic               take_o,
-  output op_t                op_o,
-  output logic               sh_rd_o,
-  output logic [   SetW-1:0] sh_rd_set_o,
-  output logic               snoop_o,
-  output logic               pass1_o,
-  output logic               pass2_o,
-  output logic [  NumVb-1:0] vb_resv_o,
-  output logic [  NumVb-1:0] wbgo_take_o,
-  output logic [ NumSdb-1:0] sdb_first_o,
-  output logic [ NumSdb-1:0] sdb_owed_claim_o,
-  output logic [NumOwed-1:0] owed_busy_o
+  output logic              take_o,
+  output op_t               op_o,
+  output logic              sh_rd_o,
+  output logic [  SetW-1:0] sh_rd_set_o,
+  output logic              pass1_o,
+  output logic              pass2_o,
+  output logic [ NumVb-1:0] vb_resv_o,
+  output logic [ NumVb-1:0] wbgo_take_o,
+  output logic [NumSdb-1:0] sdb_first_o,
+  output logic [NumSdb-1:0] sdb_owed_claim_o,
+  output logic              owed_take_o
 );
 
   localparam int unsigned VbW = (NumVb > 1) ? $clog2(NumVb) : 1;
@@ -166,7 +158,7 @@ module gl_coh_admit
   assign req_room  = 32'(req_count_i) + 32'(req_resv_q) < ReqDepth;
   assign fill_room = |vb_free_i & req_room;
 
-  // WAKE AND OWED BUSY
+  // WAKE
   always_comb begin
     for (int unsigned l = 0; l < NumLocks; l++) begin
       wake_req[l] = 1'b0;
@@ -176,11 +168,6 @@ module gl_coh_admit
           if (lock_valid_i[k] && lock_line_i[k] == slot_q[l].line) wake_req[l] = 1'b0;
         end
       end
-    end
-    for (int unsigned o = 0; o < NumOwed; o++) begin
-      owed_busy_o[o] = (replay_valid_q && replay_q.kind == OpOwed && replay_q.owed == OwedW'(o))
-                     || (t1_valid_i && t1_op_i.kind == OpOwed && t1_op_i.owed == OwedW'(o))
-                     || (t2_owed_i && t2_owed_index_i == OwedW'(o));
     end
   end
 
@@ -246,7 +233,7 @@ module gl_coh_admit
   assign owed_ok = owed_req_i & (|sdb_free_i);
   assign owed_first = owed_ok & t0_open & ~replay_valid_q & ~(|wake_req);
   assign low_turn = 32'(low_passed_q) == LowPassLimit & (st_want | wbgo_want | amo_want);
-  assign snoop_ok = t0_open & ~replay_valid_q & ~(|wake_req) & rsp_room & owed_room_i
+  assign snoop_ok = t0_open & ~replay_valid_q & ~(|wake_req) & rsp_room
                     & ~(inst_turn & inst_want) & ~low_turn & ~owed_first;
   assign inst_ok = t0_open & ~replay_valid_q & ~(|wake_req) & ~(snp_valid_i & snoop_ok)
                    & ~(|pass2_req_i & pass2_waited_q) & fill_room & ~low_turn & ~owed_first;
@@ -288,7 +275,6 @@ module gl_coh_admit
   );
 
   assign take_o  = |src_gnt;
-  assign snoop_o = src_gnt[SrcSnoop];
   assign pass1_o = src_gnt[SrcInst] & t0_op.kind == OpFill | src_gnt[SrcRetry];
   assign pass2_o = src_gnt[SrcPass2];
 
@@ -345,7 +331,6 @@ module gl_coh_admit
       t0_op.line   = snp_i.line;
       t0_op.snp    = snp_i.op;
       t0_op.snp_id = snp_i.snp_id;
-      t0_op.owed   = owed_free_index_i;
     end else if (src_gnt[SrcPass2] || src_gnt[SrcRetry]) begin
       t0_op.kind = src_gnt[SrcPass2] ? OpFillDone : OpFill;
       for (int unsigned e = 0; e < NumFb; e++) begin
@@ -365,7 +350,6 @@ module gl_coh_admit
       t0_op.in_fb  = owed_in_fb_i;
       t0_op.index  = MshrW'(owed_fb_i);
       t0_op.snp_id = owed_id_i;
-      t0_op.owed   = owed_index_i;
     end else if (src_gnt[SrcWbGo]) begin
       t0_op.kind = OpWbGo;
       for (int unsigned v = 0; v < NumVb; v++) begin
@@ -405,6 +389,7 @@ module gl_coh_admit
                                                                                          : '0;
   assign wbgo_take_o = src_gnt[SrcWbGo] ? wbgo_gnt : '0;
   assign sdb_owed_claim_o = src_gnt[SrcOwed] ? sdb_first_o : '0;
+  assign owed_take_o = src_gnt[SrcOwed];
 
   // shadow tag read in T0
   // A second pass reads no tag row, so it can go in a row-write cycle.
@@ -457,7 +442,8 @@ module gl_coh_admit
       rsp_resv_q <= '0;
       req_resv_q <= '0;
     end else begin
-      rsp_resv_q <= rsp_resv_q + RspCntW'(src_gnt[SrcSnoop]) - RspCntW'(rsp_sent_i);
+      rsp_resv_q <= rsp_resv_q + RspCntW'(src_gnt[SrcSnoop]) - RspCntW'(rsp_sent_i)
+                    - RspCntW'(rsp_back_i);
       req_resv_q <= req_resv_q + ReqCntW'(|vb_resv_o) - ReqCntW'(req_back_i) - ReqCntW'(req_used_i);
     end
   end

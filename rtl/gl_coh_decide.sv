@@ -29,25 +29,26 @@ module gl_coh_decide
   output logic      [   SetW-1:0]           plru_set_o,
 
   // BUFFERS, MSHRS AND LOCKS
-  input logic      [   NumFb-1:0]            fb_valid_i,
-  input logic      [   NumFb-1:0][LineW-1:0] fb_line_i,
-  input gl_moesi_e [   NumFb-1:0]            fb_state_i,
-  input logic      [   NumFb-1:0]            fb_filling_i,
-  input logic      [   NumFb-1:0][ WayW-1:0] fb_way_i,
-  input logic      [   NumFb-1:0]            fb_owes_i,
-  input logic      [   NumVb-1:0]            vb_live_i,
-  input logic      [   NumVb-1:0]            vb_valid_i,
-  input logic      [   NumVb-1:0][LineW-1:0] vb_line_i,
-  input logic      [   NumVb-1:0]            vb_pinned_i,
-  input logic      [   NumVb-1:0][ WayW-1:0] vb_way_i,
-  input logic      [ NumMshr-1:0]            mshr_valid_i,
-  input logic      [ NumMshr-1:0][LineW-1:0] mshr_line_i,
-  input logic      [ NumMshr-1:0]            mshr_upgrade_i,
-  input logic      [NumLocks-1:0]            lock_valid_i,
-  input logic      [NumLocks-1:0][LineW-1:0] lock_line_i,
-  input logic      [NumLocks-1:0][ WayW-1:0] lock_way_i,
-  input logic      [  NumSdb-1:0]            sdb_free_i,
-  input logic      [  NumSdb-1:0]            sdb_first_i,
+  input logic [NumFb-1:0] fb_valid_i,
+  input logic [NumFb-1:0][LineW-1:0] fb_line_i,
+  input gl_moesi_e [NumFb-1:0] fb_state_i,
+  input logic [NumFb-1:0] fb_filling_i,
+  input logic [NumFb-1:0][WayW-1:0] fb_way_i,
+  input logic [NumFb-1:0] fb_owes_i,
+  input logic [NumVb-1:0] vb_live_i,
+  input logic [NumVb-1:0] vb_valid_i,
+  input logic [NumVb-1:0][LineW-1:0] vb_line_i,
+  input logic [NumVb-1:0] vb_pinned_i,
+  input logic [NumVb-1:0][WayW-1:0] vb_way_i,
+  input logic [NumMshr-1:0] mshr_valid_i,
+  input logic [NumMshr-1:0][LineW-1:0] mshr_line_i,
+  input logic [NumMshr-1:0] mshr_upgrade_i,
+  input logic [NumLocks-1:0] lock_valid_i,
+  input logic [NumLocks-1:0][LineW-1:0] lock_line_i,
+  input logic [NumLocks-1:0][WayW-1:0] lock_way_i,
+  input logic [NumSdb-1:0] sdb_free_i,
+  input logic [NumSdb-1:0] sdb_first_i,
+  input logic id_owed_i,  // the snoop's id has an owed slot in use
 
   // T2 OCCUPANCY
   input logic            t2_valid_i,
@@ -62,6 +63,8 @@ module gl_coh_decide
   output logic              fill_retry_o,  // first pass found no victim
   output logic              pass2_back_o,  // second pass found owed data
   output logic              wbgo_back_o,   // WbGo pass met a lock or owed data
+  output logic              drop_o,        // snoop dropped as a protocol error
+  output logic              drop_err_o,    // registered drop_o
   output dec_t              dec_o,
   output logic [NumSdb-1:0] sdb_claim_o
 );
@@ -138,12 +141,14 @@ module gl_coh_decide
   logic                           owe_hit;
   logic                           hit_owing;
   logic                           fb_held;
+  logic                           fb_owe_hit;
   logic                           vb_held;
   logic                           victim_found;
   logic             [   WayW-1:0] victim_way;
   logic             [    FbW-1:0] t1_fb;
   logic                           t1_wait;
   logic                           t1_retry;
+  logic                           t1_drop;
   logic             [ NumSdb-1:0] t1_sdb_claim;
   dec_t                           dec;
 
@@ -165,6 +170,7 @@ module gl_coh_decide
     .fb_state_i      (fb_state_i),
     .fb_filling_i    (fb_filling_i),
     .fb_way_i        (fb_way_i),
+    .fb_owes_i       (fb_owes_i),
     .vb_live_i       (vb_live_i),
     .vb_valid_i      (vb_valid_i),
     .vb_line_i       (vb_line_i),
@@ -196,6 +202,7 @@ module gl_coh_decide
     .way_locked_st_o (way_locked_st),
     .owe_hit_o       (owe_hit),
     .fb_held_o       (fb_held),
+    .fb_owe_hit_o    (fb_owe_hit),
     .vb_held_o       (vb_held),
     .victim_found_o  (victim_found),
     .victim_way_o    (victim_way),
@@ -240,6 +247,7 @@ module gl_coh_decide
     dec          = '0;
     t1_wait      = 1'b0;
     t1_retry     = 1'b0;
+    t1_drop      = 1'b0;
     t1_sdb_claim = '0;
     dec.hit      = hit;
     dec.way      = hit_way;
@@ -247,10 +255,14 @@ module gl_coh_decide
     dec.mshr     = upg_index;
 
     case (t1_q.kind)
-      // a way, then the fill buffer, then the victim buffer
+      // A snoop on a line that owes data, or with the id of owed data, breaks
+      // H6 and is dropped. Otherwise a way, then the fill buffer, then the
+      // victim buffer answers.
       OpSnoop: begin
         dec.old_state = MoesiI;
-        if (t1_locked) begin
+        if (owe_hit || fb_owe_hit || id_owed_i) begin
+          t1_drop = 1'b1;
+        end else if (t1_locked) begin
           t1_wait = 1'b1;
         end else if (hit) begin
           dec.old_state = hit_state;
@@ -270,7 +282,7 @@ module gl_coh_decide
         dec.pin = pin_index;
 
         // data goes to a free snoop data buffer line, or stays where it is
-        if (dec.data && !dec.vb_hit && !t1_wait) begin
+        if (dec.data && !dec.vb_hit && !t1_wait && !t1_drop) begin
           if (|sdb_free_i) begin
             dec.to_sdb = 1'b1;
             for (int unsigned s = 0; s < NumSdb; s++) begin
@@ -362,12 +374,26 @@ module gl_coh_decide
   assign dec_o        = dec;
 
   // OUTCOME
-  assign advance_o    = t1_valid_q & ~bounce_o & ~t1_wait & ~t1_retry;
+  assign advance_o    = t1_valid_q & ~bounce_o & ~t1_wait & ~t1_retry & ~t1_drop;
   assign parks_o      = t1_valid_q & ~bounce_o & t1_wait;
+  assign drop_o       = t1_valid_q & ~bounce_o & t1_drop;
   assign fill_retry_o = t1_valid_q & ~bounce_o & t1_retry & t1_q.kind == OpFill;
   assign pass2_back_o = t1_valid_q & ~bounce_o & t1_retry & t1_q.kind == OpFillDone;
   assign wbgo_back_o  = t1_valid_q & ~bounce_o & t1_retry & t1_q.kind == OpWbGo;
   assign sdb_claim_o  = t1_valid_q & ~bounce_o & t1_q.kind == OpSnoop ? t1_sdb_claim : '0;
+
+  // PROTOCOL ERROR
+  logic drop_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_err_q <= 1'b0;
+    end else begin
+      drop_err_q <= drop_o;
+    end
+  end
+
+  assign drop_err_o = drop_err_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -459,6 +485,9 @@ module gl_coh_decide
   // an atomic op never waits in a slot
   a_amo_never_parks :
   assert property (disable iff (!rst_ni) parks_o |-> t1_q.kind == OpSnoop);
+
+  a_drop_snoop_only :
+  assert property (disable iff (!rst_ni) drop_o |-> t1_q.kind == OpSnoop && sdb_claim_o == '0);
 `endif
 
 endmodule

@@ -25,6 +25,7 @@ module gl_coh_lookup
   input gl_moesi_e [   NumFb-1:0]            fb_state_i,
   input logic      [   NumFb-1:0]            fb_filling_i,    // its way is taken
   input logic      [   NumFb-1:0][ WayW-1:0] fb_way_i,
+  input logic      [   NumFb-1:0]            fb_owes_i,       // owes snoop data
   input logic      [   NumVb-1:0]            vb_live_i,
   input logic      [   NumVb-1:0]            vb_valid_i,      // stale lines too
   input logic      [   NumVb-1:0][LineW-1:0] vb_line_i,
@@ -58,6 +59,7 @@ module gl_coh_lookup
   output logic      [NumWays-1:0] way_locked_st_o,
   output logic                    owe_hit_o,        // a way owes the line's data
   output logic                    fb_held_o,        // in any granted state
+  output logic                    fb_owe_hit_o,     // a fill buffer line of the line owes data
   output logic                    vb_held_o,        // stale or not
   output logic                    victim_found_o,
   output logic      [   WayW-1:0] victim_way_o,
@@ -167,16 +169,18 @@ module gl_coh_lookup
     end
   end
 
-  // STORE CHECKS
+  // OWED AND HELD LINES
   always_comb begin
-    owe_hit_o = 1'b0;
-    fb_held_o = 1'b0;
-    vb_held_o = 1'b0;
+    owe_hit_o    = 1'b0;
+    fb_held_o    = 1'b0;
+    fb_owe_hit_o = 1'b0;
+    vb_held_o    = 1'b0;
     for (int unsigned w = 0; w < NumWays; w++) begin
       owe_hit_o |= owing_row_i[w] && row_i[w] == tag;
     end
     for (int unsigned e = 0; e < NumFb; e++) begin
       fb_held_o |= fb_valid_i[e] && fb_line_i[e] == line_i;
+      fb_owe_hit_o |= fb_valid_i[e] && fb_line_i[e] == line_i && fb_owes_i[e];
     end
     for (int unsigned v = 0; v < NumVb; v++) begin
       vb_held_o |= vb_valid_i[v] && vb_line_i[v] == line_i;

@@ -3,10 +3,8 @@ module gl_coh_track
   import gl_pkg::*;
 #(
   parameter gl_cfg_t Cfg = GlCfgLarge,
-  parameter int unsigned NumOwed = 8,
   localparam int unsigned NumFb = Cfg.NumFillBuf,
   localparam int unsigned FbW = (NumFb > 1) ? $clog2(NumFb) : 1,
-  localparam int unsigned OwedW = $clog2(NumOwed),
   localparam int unsigned RowW = SetW + WayW
 ) (
   input logic clk_i,
@@ -35,26 +33,22 @@ module gl_coh_track
   output logic [NumFb-1:0][WayW-1:0] way_o,
   output logic [NumFb-1:0]           owes_o,
 
-  // OWED DATA SLOTS
-  input  logic               owed_resv_i,        // T0 admits a snoop
-  output logic               owed_room_o,
-  output logic [  OwedW-1:0] owed_free_index_o,
-  input  logic               owed_set_i,         // T2 of a snoop
-  input  logic [  OwedW-1:0] owed_set_index_i,
-  input  logic               owed_set_owe_i,
-  input  logic               owed_set_in_fb_i,
-  input  logic [   RowW-1:0] owed_set_row_i,
-  input  logic [    FbW-1:0] owed_set_fb_i,
-  input  logic [ SnpIdW-1:0] owed_set_id_i,
-  input  logic [NumOwed-1:0] owed_busy_i,        // its read-out is in the pipe
-  output logic               owed_req_o,
-  output logic [  OwedW-1:0] owed_index_o,
-  output logic               owed_in_fb_o,
-  output logic [   RowW-1:0] owed_row_o,
-  output logic [    FbW-1:0] owed_fb_o,
-  output logic [ SnpIdW-1:0] owed_id_o,
-  input  logic               owed_done_i,        // T2 of the read-out
-  input  logic [  OwedW-1:0] owed_done_index_i
+  // OWED DATA SLOTS, ONE PER SNOOP ID
+  input  logic              owed_set_i,        // T2 leaves a snoop's data owed
+  input  logic [SnpIdW-1:0] owed_set_id_i,
+  input  logic              owed_set_in_fb_i,
+  input  logic [  RowW-1:0] owed_set_row_i,
+  input  logic [   FbW-1:0] owed_set_fb_i,
+  input  logic              owed_take_i,       // T0 admits the read-out of the oldest
+  output logic              owed_req_o,
+  output logic              owed_in_fb_o,
+  output logic [  RowW-1:0] owed_row_o,
+  output logic [   FbW-1:0] owed_fb_o,
+  output logic [SnpIdW-1:0] owed_id_o,
+  input  logic              owed_done_i,       // T2 of the read-out
+  input  logic [SnpIdW-1:0] owed_done_id_i,
+  input  logic [SnpIdW-1:0] check_id_i,        // snoop in T1
+  output logic              check_owed_o       // its id has a slot in use
 );
 
   typedef enum logic [2:0] {
@@ -66,42 +60,29 @@ module gl_coh_track
     FbPass2
   } fb_phase_e;
 
-  typedef enum logic [1:0] {
-    OwedFree,
-    OwedResv,
-    OwedWay,
-    OwedFb
-  } owed_phase_e;
+  localparam int unsigned NumIds = 2 ** SnpIdW;
 
-  fb_phase_e   [  NumFb-1:0]             fb_phase_q;
-  logic        [  NumFb-1:0][  WayW-1:0] fb_way_q;
-  owed_phase_e [NumOwed-1:0]             owed_phase_q;
-  logic        [NumOwed-1:0][  RowW-1:0] owed_row_q;
-  logic        [NumOwed-1:0][   FbW-1:0] owed_fb_q;
-  logic        [NumOwed-1:0][SnpIdW-1:0] owed_id_q;
-
-  logic        [NumOwed-1:0]             owed_free;
-  logic        [NumOwed-1:0]             owed_free_first;
-  logic        [NumOwed-1:0]             owed_ready;
-  logic        [NumOwed-1:0]             owed_ready_first;
+  fb_phase_e [ NumFb-1:0]           fb_phase_q;
+  logic      [ NumFb-1:0][WayW-1:0] fb_way_q;
+  logic      [ NumFb-1:0]           fb_owes_q;
+  logic      [NumIds-1:0]           owed_valid_q;
+  logic      [NumIds-1:0]           owed_in_fb_q;
+  logic      [NumIds-1:0][RowW-1:0] owed_place_q;  // set and way, or set and fill buffer line
 
   // FILL BUFFER LINES
   always_comb begin
     for (int unsigned e = 0; e < NumFb; e++) begin
-      owes_o[e] = 1'b0;
-      for (int unsigned o = 0; o < NumOwed; o++) begin
-        owes_o[e] |= owed_phase_q[o] == OwedFb && owed_fb_q[o] == FbW'(e);
-      end
       // A line that owes snoop data stays out of both passes until its
       // read-out, which ranks below them at T0, has copied the data out.
-      pass2_req_o[e] = fb_phase_q[e] == FbReady && !owes_o[e];
-      retry_req_o[e] = fb_phase_q[e] == FbRetry && !owes_o[e];
+      pass2_req_o[e] = fb_phase_q[e] == FbReady && !fb_owes_q[e];
+      retry_req_o[e] = fb_phase_q[e] == FbRetry && !fb_owes_q[e];
       filling_o[e]   = fb_phase_q[e] == FbWrite || fb_phase_q[e] == FbReady
                        || fb_phase_q[e] == FbPass2;
     end
   end
 
-  assign way_o = fb_way_q;
+  assign way_o  = fb_way_q;
+  assign owes_o = fb_owes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,81 +105,79 @@ module gl_coh_track
   end
 
   // OWED DATA SLOTS
-  always_comb begin
-    for (int unsigned o = 0; o < NumOwed; o++) begin
-      owed_free[o]  = owed_phase_q[o] == OwedFree;
-      owed_ready[o] = (owed_phase_q[o] == OwedWay || owed_phase_q[o] == OwedFb) && !owed_busy_i[o];
+  // The home has one snoop open per id at most, so a snoop always finds its
+  // slot free. The set and the read-out are both T2 writes, never in one cycle.
+  logic           done_in_fb;
+  logic [FbW-1:0] done_fb;
+
+  assign done_in_fb = owed_in_fb_q[owed_done_id_i];
+  assign done_fb    = owed_place_q[owed_done_id_i][FbW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_valid_q <= '0;
+      fb_owes_q    <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        if (owed_set_i && owed_set_id_i == SnpIdW'(i)) owed_valid_q[i] <= 1'b1;
+        if (owed_done_i && owed_done_id_i == SnpIdW'(i)) owed_valid_q[i] <= 1'b0;
+      end
+      for (int unsigned e = 0; e < NumFb; e++) begin
+        if (owed_set_i && owed_set_in_fb_i && owed_set_fb_i == FbW'(e)) fb_owes_q[e] <= 1'b1;
+        if (owed_done_i && done_in_fb && done_fb == FbW'(e)) fb_owes_q[e] <= 1'b0;
+      end
     end
   end
 
-  gl_prio_arb #(
-    .N(NumOwed)
-  ) u_free_arb (
-    .req_i(owed_free),
-    .gnt_o(owed_free_first)
+  // a fill buffer line's place keeps the set, with the line in the way bits
+  logic [RowW-1:0] set_place;
+
+  assign set_place = owed_set_in_fb_i ? {owed_set_row_i[RowW-1:WayW], WayW'(owed_set_fb_i)}
+                                      : owed_set_row_i;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < NumIds; i++) begin
+      if (owed_set_i && owed_set_id_i == SnpIdW'(i)) begin
+        owed_in_fb_q[i] <= owed_set_in_fb_i;
+        owed_place_q[i] <= set_place;
+      end
+    end
+  end
+
+  // The check sees the slot that T2 writes in this cycle too, because a snoop
+  // on another set is not sent back from T1 to read it a cycle later.
+  assign check_owed_o = owed_valid_q[check_id_i] | (owed_set_i & owed_set_id_i == check_id_i);
+
+  // READ-OUT ORDER
+  // Snoop ids in the order of the T2 writes that left them owed. The head
+  // leaves when its read-out is admitted, since a read-out is never sent back
+  // to waiting. Every id is in the FIFO at most once, so it never fills.
+  logic [SnpIdW-1:0] head_id;
+  // The count is read by the assertions only, and the input never stops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              order_full;
+  logic [  SnpIdW:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gl_fifo #(
+    .T    (logic [SnpIdW-1:0]),
+    .Depth(NumIds)
+  ) u_owed_order (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(owed_set_i),
+    .data_i (owed_set_id_i),
+    .stop_o (order_full),
+    .valid_o(owed_req_o),
+    .data_o (head_id),
+    .stop_i (~owed_take_i),
+    .count_o(order_count)
   );
 
-  // OLDEST READY LINE
-  logic [NumOwed-1:0][NumOwed-1:0] owed_older_q;  // [o][k]: o became owed before k
-
-  always_comb begin
-    for (int unsigned o = 0; o < NumOwed; o++) begin
-      owed_ready_first[o] = owed_ready[o];
-      for (int unsigned k = 0; k < NumOwed; k++) begin
-        if (k != o && owed_ready[k] && owed_older_q[k][o]) owed_ready_first[o] = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    owed_free_index_o = '0;
-    owed_index_o      = '0;
-    for (int unsigned o = 0; o < NumOwed; o++) begin
-      if (owed_free_first[o]) owed_free_index_o = OwedW'(o);
-      if (owed_ready_first[o]) owed_index_o = OwedW'(o);
-    end
-  end
-
-  assign owed_room_o = |owed_free;
-  assign owed_req_o = |owed_ready;
-  assign owed_in_fb_o = owed_phase_q[owed_index_o] == OwedFb;
-  assign owed_row_o = owed_row_q[owed_index_o];
-  assign owed_fb_o = owed_fb_q[owed_index_o];
-  assign owed_id_o = owed_id_q[owed_index_o];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_phase_q <= {NumOwed{OwedFree}};
-      owed_row_q   <= '0;
-      owed_fb_q    <= '0;
-      owed_id_q    <= '0;
-    end else begin
-      for (int unsigned o = 0; o < NumOwed; o++) begin
-        if (owed_resv_i && owed_free_first[o]) owed_phase_q[o] <= OwedResv;
-        if (owed_set_i && owed_set_index_i == OwedW'(o)) begin
-          if (!owed_set_owe_i) owed_phase_q[o] <= OwedFree;
-          else owed_phase_q[o] <= owed_set_in_fb_i ? OwedFb : OwedWay;
-          owed_row_q[o] <= owed_set_row_i;
-          owed_fb_q[o]  <= owed_set_fb_i;
-          owed_id_q[o]  <= owed_set_id_i;
-        end
-        if (owed_done_i && owed_done_index_i == OwedW'(o)) owed_phase_q[o] <= OwedFree;
-      end
-    end
-  end
-
-  // OWED AGE
-  // A slot that becomes owed is younger than every other slot.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_older_q <= '0;
-    end else if (owed_set_i && owed_set_owe_i) begin
-      for (int unsigned k = 0; k < NumOwed; k++) begin
-        owed_older_q[owed_set_index_i][k] <= 1'b0;
-        owed_older_q[k][owed_set_index_i] <= OwedW'(k) != owed_set_index_i;
-      end
-    end
-  end
+  assign owed_id_o    = head_id;
+  assign owed_in_fb_o = owed_in_fb_q[head_id];
+  assign owed_row_o   = owed_place_q[head_id];
+  assign owed_fb_o    = owed_place_q[head_id][FbW-1:0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -215,19 +194,31 @@ module gl_coh_track
   a_landed_written :
   assert property (disable iff (!rst_ni) landed_i |-> fb_phase_q[landed_index_i[FbW-1:0]] == FbWrite);
 
-  a_owed_resv_room :
-  assert property (disable iff (!rst_ni) owed_resv_i |-> owed_room_o);
+  a_owed_set_free :
+  assert property (disable iff (!rst_ni) owed_set_i |-> !owed_valid_q[owed_set_id_i]);
 
-  a_owed_set_reserved :
-  assert property (disable iff (!rst_ni) owed_set_i |-> owed_phase_q[owed_set_index_i] == OwedResv);
+  a_owed_take_ready :
+  assert property (disable iff (!rst_ni) owed_take_i |-> owed_req_o);
 
-  // exactly one oldest ready line
-  a_owed_oldest_one :
-  assert property (disable iff (!rst_ni) owed_req_o |-> $onehot(owed_ready_first));
+  a_owed_done_valid :
+  assert property (disable iff (!rst_ni) owed_done_i |-> owed_valid_q[owed_done_id_i]);
 
-  a_owed_done_owing :
+  a_owed_one_t2 :
+  assert property (disable iff (!rst_ni) !(owed_set_i && owed_done_i));
+
+  a_owed_order_room :
+  assert property (disable iff (!rst_ni) owed_set_i |-> !order_full);
+
+  // every id waiting for its read-out has its slot
+  a_owed_head_valid :
+  assert property (disable iff (!rst_ni) owed_req_o |-> owed_valid_q[head_id]);
+
+  a_owed_order_count :
+  assert property (disable iff (!rst_ni) 32'(order_count) <= $countones(owed_valid_q));
+
+  a_fb_owes_set_free :
   assert property (disable iff (!rst_ni)
-                   owed_done_i |-> owed_phase_q[owed_done_index_i] inside {OwedWay, OwedFb});
+                   owed_set_i && owed_set_in_fb_i |-> !fb_owes_q[owed_set_fb_i]);
 `endif
 
 endmodule

@@ -6,7 +6,6 @@ module gl_coh_write
   parameter gl_cfg_t Cfg = GlCfgLarge,
   parameter type op_t = logic,
   parameter type dec_t = logic,
-  parameter int unsigned NumOwed = 8,
   localparam int unsigned NumWays = Cfg.NumWays,
   localparam int unsigned NumFb = Cfg.NumFillBuf,
   localparam int unsigned NumVb = Cfg.NumVictBuf,
@@ -14,7 +13,6 @@ module gl_coh_write
   localparam int unsigned FbW = (NumFb > 1) ? $clog2(NumFb) : 1,
   localparam int unsigned VbW = (NumVb > 1) ? $clog2(NumVb) : 1,
   localparam int unsigned SdbW = (NumSdb > 1) ? $clog2(NumSdb) : 1,
-  localparam int unsigned OwedW = $clog2(NumOwed),
   localparam int unsigned RowW = SetW + WayW
 ) (
   input logic clk_i,
@@ -31,11 +29,10 @@ module gl_coh_write
   input gl_miss_res_e                        perm_res_i,
 
   // T2 OCCUPANCY
-  output logic             t2_valid_o,
-  output logic [ SetW-1:0] t2_set_o,
-  output logic             row_write_o,
-  output logic             owed_done_o,  // owed read-out in T2
-  output logic [OwedW-1:0] owed_index_o, // of the read-out, or of the snoop
+  output logic            t2_valid_o,
+  output logic [SetW-1:0] t2_set_o,
+  output logic            row_write_o,
+  output logic            owed_done_o,  // owed read-out in T2, of snoop snp_id_o
 
   // TAG ARRAY
   output logic                              row_wr_o,
@@ -119,8 +116,7 @@ module gl_coh_write
   output logic              sdb_copy_o,
   output logic [  SdbW-1:0] sdb_index_o,
   output logic [   FbW-1:0] sdb_copy_fb_o,
-  output logic              owed_set_o,         // snoop in T2
-  output logic              owed_owe_o,
+  output logic              owed_set_o,         // snoop in T2 leaves its data owed
   output logic              owed_in_fb_o,
   output logic [  RowW-1:0] owed_row_o,
   output logic [   FbW-1:0] owed_fb_o
@@ -191,7 +187,6 @@ module gl_coh_write
   assign t2_set_o = t2_set;
   assign row_write_o = t2_fill;
   assign owed_done_o = t2_owed;
-  assign owed_index_o = t2_q.owed;
 
   // TAG ROW
   // the T1 read with the new tag in the victim way
@@ -369,8 +364,7 @@ module gl_coh_write
   assign sdb_copy_fb_o = t2_dec_q.fb;
 
   // OWED DATA SLOT OF A SNOOP
-  assign owed_set_o = t2_snoop;
-  assign owed_owe_o = t2_dec_q.owe;
+  assign owed_set_o = t2_snoop & t2_dec_q.owe;
   assign owed_in_fb_o = t2_dec_q.fb_hit;
   assign owed_row_o = t2_row_addr;
   assign owed_fb_o = t2_dec_q.fb;

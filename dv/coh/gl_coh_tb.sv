@@ -409,6 +409,7 @@ module gl_coh_tb;
 
   exp_rsp_t                    exp_rsp        [int unsigned];  // by snoop id
   logic         [LineBits-1:0] exp_snp_data   [int unsigned];
+  line_t                       exp_snp_line   [int unsigned];  // line of each SnpData due
   int unsigned                 exp_notice     [line_t];
   int unsigned                 early_notice   [line_t];  // seen ahead of its Evict or WriteBack
   int unsigned                 all_lines_seen;
@@ -432,7 +433,8 @@ module gl_coh_tb;
     flit.op     = op;
     flit.snp_id = SnpIdW'(id);
     flit.line   = line;
-    if (exp_rsp.exists(id)) fail($sformatf("snoop id %0d still open", id));
+    if (exp_rsp.exists(id) || exp_snp_data.exists(id))
+      fail($sformatf("snoop id %0d still open", id));
 
     // the expected answer from the line's place and state
     state = line_state(line);
@@ -455,10 +457,29 @@ module gl_coh_tb;
       end
     end
     exp_rsp[id] = exp;
-    if (exp.data) exp_snp_data[id] = exp.line_data;
+    if (exp.data) begin
+      exp_snp_data[id] = exp.line_data;
+      exp_snp_line[id] = line;
+    end
     exp_touch[line] = exp_touch.exists(line) ? exp_touch[line] + 1 : 1;
     snp_queue.push_back(flit);
     snoops_sent++;
+  endtask
+
+  // A snoop that a home keeping H6 never sends: on a line that still owes
+  // data, or with the id of a snoop whose data is still owed. The pipe drops
+  // it, so nothing is expected for it and the reference does not change. Its
+  // protocol error is allowed once.
+  int unsigned proto_allowed;
+  int unsigned proto_seen;
+
+  task automatic bad_snoop(logic [LineW-1:0] line, gl_snp_op_e op, int unsigned id);
+    gl_snp_flit_t flit;
+    flit.op     = op;
+    flit.snp_id = SnpIdW'(id);
+    flit.line   = line;
+    proto_allowed++;
+    snp_queue.push_back(flit);
   endtask
 
   assign snp_valid = rst_n && snp_queue.size() != 0;
@@ -699,6 +720,7 @@ module gl_coh_tb;
             else if (exp_snp_data[dat.id] != line_data)
               fail($sformatf("SnpData %0d is stale", dat.id));
             exp_snp_data.delete(dat.id);
+            exp_snp_line.delete(dat.id);
           end else begin
             wb_data_seen++;
             if (!exp_wb_data.exists(dat.id)) fail($sformatf("WbData %0d without WbGo", dat.id));
@@ -777,7 +799,11 @@ module gl_coh_tb;
         end
       end
 
-      if (err_proto) fail("protocol error flagged");
+      if (err_proto) begin
+        if (proto_allowed == 0) fail("protocol error flagged");
+        else proto_allowed--;
+        proto_seen++;
+      end
     end
   end
 
@@ -1259,6 +1285,8 @@ module gl_coh_tb;
     bank_store = 0;
     inst_hold = 0;
     home_hold = 0;
+    proto_allowed = 0;
+    proto_seen = 0;
     fb_valid = '0;
     fb_line = '0;
     fb_state = {NumFb{MoesiI}};
@@ -1296,6 +1324,7 @@ module gl_coh_tb;
     check_array();
     check_touch();
     if (exp_rsp.size() != 0) fail($sformatf("%0d snoops never answered", exp_rsp.size()));
+    if (proto_allowed != 0) fail($sformatf("%0d dropped snoops flagged no error", proto_allowed));
 
     $display(
         "%s seed %0d: %0d snoops, %0d SnpResp, %0d SnpData, %0d WbData, %0d fills, %0d upgrades",

@@ -340,6 +340,7 @@ endtask
 task automatic test_owed_bound();
   localparam int unsigned NumLines = 48;
   localparam int unsigned FloodCycles = 4000;
+  int unsigned rounds;  // read-outs each snoop data buffer line takes ahead of a line
   int unsigned bound;
   int unsigned sent_at[int unsigned];  // cycle of the snoop call by snoop id
   int unsigned line_id[NumLines];
@@ -348,7 +349,8 @@ task automatic test_owed_bound();
   int unsigned longest = 0;
   int unsigned owed_writes = 0;
   int unsigned lines_out = 0;
-  bound = 5 * (2 * NumFb + NumVb + Cfg.NumSnpDataBuf + 13) + 4 * (3 * NumLocks + 5);
+  rounds = ((1 << SnpIdW) + Cfg.NumSnpDataBuf - 1) / Cfg.NumSnpDataBuf;
+  bound = (rounds + 1) * (2 * NumFb + NumVb + Cfg.NumSnpDataBuf + 13) + rounds * (3 * NumLocks + 5);
 
   // dirty lines on 24 sets, two to a set
   for (int k = 0; k < NumLines; k++) begin
@@ -543,6 +545,7 @@ task automatic test_random(int unsigned store_pct = 0);
     foreach (inst_queue[i]) if (inst_queue[i].line[SetW-1:0] == SetW'(set)) busy = 1;
     for (int e = 0; e < NumFb; e++) if (fb_valid[e] && fb_line[e][SetW-1:0] == SetW'(set)) busy = 1;
     foreach (exp_rsp[id]) if (exp_rsp[id].line[SetW-1:0] == SetW'(set)) busy = 1;
+    foreach (exp_snp_line[id]) if (exp_snp_line[id][SetW-1:0] == SetW'(set)) busy = 1;
     foreach (wb_waiting[i]) if (wb_waiting[i].line[SetW-1:0] == SetW'(set)) busy = 1;
     foreach (st_op_queue[i]) if (st_op_queue[i].line[SetW-1:0] == SetW'(set)) busy = 1;
     foreach (st_open[e]) if (st_open[e][SetW-1:0] == SetW'(set)) busy = 1;
@@ -1546,6 +1549,7 @@ task automatic test_install_room();
 endtask
 
 `include "gl_coh_tests_races.svh"
+`include "gl_coh_tests_owed.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1585,6 +1589,8 @@ task automatic run_test(string name);
     "writeclean_then_store": test_writeclean_then_store();
     "evict_in_flight_snoop": test_evict_in_flight_snoop();
     "snoop_owes_data_in_i": test_snoop_owes_data_in_i();
+    "many_owed_lines": test_many_owed_lines();
+    "owing_snoop_dropped": test_owing_snoop_dropped();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
