@@ -124,7 +124,8 @@ failure.
        queue collapses into one all-lines notice. No lock or window opens
        while a snoop waits.
      - ``top_*_snoop_bound``, ``top_*_dirty_snoop_bound`` and
-       ``top_*_dirty_snoops_starved``, unit tests ``coh_owed_data`` and
+       ``top_*_dirty_snoops_starved``, unit tests ``coh_owed_data``,
+       ``coh_many_owed_lines`` (a snoop for each of the 64 snoop ids) and
        ``coh_notice_overflow``. ``top_*_lr_chain_snoops`` issues LRs back to
        back on one line and to other lines every few cycles, with snoops to
        the line, and checks every answer against 32 cycles.

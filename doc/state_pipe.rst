@@ -308,9 +308,10 @@ testbench refuses the line port for a partial-word store (a read and, three
 cycles later, a write) to a random bank every 20 cycles and stops DAT out in
 30% of the cycles at random. Each owed line is then measured from the state
 write that left it owed, less the stalls that the testbench counts at the
-ports. In ``make test`` nearly every one of the 1,152 snoops of the first
-part left its data owed, and the longest wait was 38 cycles in both builds.
-Before these rules, the same test measured 244 cycles in the large build.
+ports. In ``make test`` 1,187 of the 1,189 lines of the first part were left
+owed, and the longest wait was 167 cycles in both builds. No snoop waits at
+T0 for owed data, so the flood keeps nearly all 48 lines owed at once, and
+DAT out drains them at one line every two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -320,17 +321,24 @@ Before these rules, the same test measured 244 cycles in the large build.
      - Large build
      - Small build
    * - lines left owed
-     - 1,075
-     - 1,078
+     - 1,106
+     - 1,107
    * - line port refusals, stopped DAT out beats
-     - 114, 937
-     - 125, 954
+     - 109, 970
+     - 121, 950
    * - longest from the owing write to the last beat, cycles
-     - 42
-     - 42
+     - 195
+     - 193
    * - the same without the stalls, cycles (bound 1,567 / 1,237)
-     - 31
-     - 30
+     - 148
+     - 146
+
+The unit tests ``coh_many_owed_lines`` and ``coh_small_many_owed_lines``
+stop DAT out, REQ and the notice channel and send a snoop every four cycles
+to a dirty line for each of the 64 snoop ids, the last ``NumFillBuf`` of
+them in held fill buffer lines. Every SnpResp leaves 3 cycles after its snoop
+arrives, 55 ways (59 in the small build) are left owing, and once DAT out
+opens every SnpData leaves once with its own id and data.
 
 T1: compare and decide
 ----------------------
@@ -385,7 +393,9 @@ I), the victim buffer (unless already stale).
   snoop data. The id check also sees the slot that T2 writes in the same
   cycle. T1 drops such a snoop ahead of the lock check: it reaches no T2,
   gets no SnpResp and no data, gives its RSP slot back and raises
-  ``err_proto_o`` in the next cycle.
+  ``err_proto_o`` in the next cycle. The unit test
+  ``coh_owing_snoop_dropped`` (and ``coh_small_owing_snoop_dropped``) sends
+  each of these snoops while the first snoop's data is still owed.
 * A snoop whose line is locked or held moves to a wait slot and is woken
   when the line is free. While any snoop waits, ``snp_wait_o`` is high and
   T0 admits no store or atomic op, except an SC with a valid reservation on
