@@ -1303,6 +1303,7 @@ module gl_coh_tb;
     amo_lock_cycles = 3;
     lr_hold_cycles = 0;
     amo_wb_open = 0;
+    amo_wb_wait = 0;
     amo_last_set = -1;
     // tags and data come out of reset unknown; states are reset
     for (int s = 0; s < NumSets; s++) begin

@@ -28,7 +28,12 @@ bit                                      amo_waiting;  // AmoResWait seen, no op
 gl_amo_op_t                              amo_wait_op;
 int unsigned                             amo_wb_done_seen;
 
-assign amo_op_valid = rst_n && amo_queue.size() != 0 && !amo_open;
+// The atomic unit answers a CBO that got AmoResWb only after amo_wb_done_o
+// and sends no op before that. The random tests keep this rule, and the
+// directed tests send ops beside a pinned line on purpose.
+bit amo_wb_wait;
+
+assign amo_op_valid = rst_n && amo_queue.size() != 0 && !amo_open && !(amo_wb_wait && amo_wb_open);
 assign amo_op = amo_queue.size() != 0 ? amo_queue[0] : '0;
 
 function automatic bit amo_held_by_store(line_t line);

@@ -533,6 +533,7 @@ task automatic test_random(int unsigned store_pct = 0);
   int unsigned amo_pct = 0;
   gl_moesi_e grants[3] = '{MoesiS, MoesiE, MoesiM};
   void'($value$plusargs("amo_pct=%d", amo_pct));
+  amo_wb_wait = 1;
   rsp_stop_pct = 30;
   req_stop_pct = 30;
   dat_stop_pct = 30;
