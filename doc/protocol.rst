@@ -88,7 +88,7 @@ field         bits  meaning
 ============= ===== =============================================================
 ``op``        1     WbData or SnpData
 ``id``        6     ``txn`` of the WbGo for WbData, ``snp_id`` for SnpData
-``beat``      1     which half of the line
+``beat``      1     which half of the line; beat 0 leaves first
 ``data``      256   line bytes 32 x ``beat`` up
 ============= ===== =============================================================
 
@@ -104,8 +104,8 @@ field         bits  meaning
 ``data``      256   line bytes 32 x ``beat`` up
 ============= ===== =============================================================
 
-The two beats of one CompData are sent back to back on DAT in, with no beat of
-another transaction between them. The cache takes a fill buffer line at the
+On DAT in, no beat of another transaction may come between the two beats of
+one CompData, but idle cycles may. The cache takes a fill buffer line at the
 first beat and frees it only after the install, so with beats of several reads
 interleaved the head of DAT in could wait for a fill buffer line that only a
 second beat behind it can free. The cache does not check this rule, and a home
