@@ -507,8 +507,9 @@ Each way holds an 8-bit micro-tag. A load's hash is VA[19:12] XOR VA[27:20]
 (``utag_hash`` of ``vpn``). A hit is predicted right when the way holding the
 line is the only way of the set that carries the load's hash, and wrong when
 only other ways carry it. When no way or several ways carry it, either can
-happen. A mispredicted hit writes the load's hash into its way, so the same
-load repeated hits at 3 cycles. An install writes the hash of the load that
+happen. A mispredicted hit writes the load's hash into its way, and the way
+that was predicted keeps it, so the same load repeated may hit at 3 or at 4
+cycles. An install writes the hash of the load that
 allocated the miss, so the first hit of that load's page on the new line is
 predicted. A later load that joined the miss through another virtual page
 keeps the first load's hash. A line brought in by a store gets the hash of
