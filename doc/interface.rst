@@ -879,6 +879,9 @@ Cause          Sent when
 ============== ==================================================================
 
 SnpShared, CBO clean and snoops that find no valid copy send no notice.
+Neither does a fill that installs nothing after a grant of I, O or an unused
+code, or after the error flag on one beat only, even when loads were answered
+with its data.
 
 * A notice for a line transfers only after every load response, on every port,
   that carries data read from that line before it left.

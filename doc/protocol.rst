@@ -305,8 +305,8 @@ store buffer entries for the line are dropped with a sticky error and its
 address, nothing is installed and CompAck is still sent. A home that sets the
 flag on one beat only breaks the rule that it is equal in both beats. The
 cache then takes the whole CompData as flagged, and every target not yet
-answered gets ERROR, so no load is answered with data after the notice that
-the line was not installed. Loads already answered from a clean first beat
+answered gets ERROR, so no load gets data from the line once the cache has
+decided not to install it. Loads already answered from a clean first beat
 keep their data.
 
 Grant checks
