@@ -615,8 +615,11 @@ Op                  Value Memory effect                              Response ``
   absent line, and CBO clean on a clean line, send nothing.
 * The response transfers after the writeback has ended (its data has left on
   DAT out, or WbStale arrived). A CBO that sends no writeback still waits
-  until the data beats already queued for DAT out have left, because its line
-  may have just left the victim buffer with its data still queued.
+  until the beats that had left the victim and snoop data buffers for DAT out
+  when it was decided have gone out on the link, because its line may have
+  just left the victim buffer. A CBO whose line is still in the victim buffer
+  waits until the line has left it, because the state pipe retries it
+  (chapter "State pipe", section "T1: compare and decide").
 * A CompData with the error flag for the atomic's line gives ERROR with no
   effect.
 * Atomics never get RETRY.
