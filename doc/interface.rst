@@ -1161,6 +1161,11 @@ credits. Should ``link_ack_i`` fall while the link is up, the cache drops its
 request, clears its credit counts and starts again at step 2. What it keeps
 is given under `Reset of the home`_.
 
+Every input from the home, ``link_ack_i`` included, must change only on edges
+of ``clk_i``, also when the home's reset asserts, because the cache samples
+them with no synchronizer. The home must take ``link_req_o`` through a
+synchronizer (see `Reset`_).
+
 Reset
 -----
 
@@ -1198,7 +1203,8 @@ is low and a request is accepted. A load that misses then waits for the link,
 so the response follows the handshake and the first fill.
 
 During reset ``link_req_o`` and ``err_irq_o`` are low and ``sb_empty_o`` is
-high.
+high. ``link_req_o`` and the valid and credit outputs of the fabric port fall
+asynchronously when ``rst_ni`` asserts.
 
 Reset of the home
 ~~~~~~~~~~~~~~~~~
