@@ -567,7 +567,8 @@ its address is recorded in ``ERR_ADDR``.
   line in M. Until then, snoops do not see it.
 * ``sb_empty_o`` is low from the cycle after a store transfers until every
   store that has transferred has been performed or dropped. A store that is
-  performed is seen by every later snoop and by every load.
+  performed is seen by every later snoop and by every load. A misaligned
+  store is dropped at once, so it lowers ``sb_empty_o`` for one cycle only.
 
 A CompData with the error flag for a line that a store buffer entry is
 waiting on drops that entry, with every store merged into it. A store to the
