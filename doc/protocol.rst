@@ -250,8 +250,12 @@ from a snoop data buffer, or from the victim or fill buffer entry itself, so the
 response never waits behind WbData. A snoop that hits a victim answers with the
 victim's data and leaves the entry stale.
 
-Responses. The cache finds the MSHR or victim buffer entry by ``txn``. An
-arriving flit that the entry does not expect is a protocol error.
+Responses. The cache finds the MSHR or victim buffer entry by ``txn``. A
+``txn`` with ``victim`` high and an ``index`` of ``Cfg.NumVictBuf`` or more
+names no entry. An arriving flit that the entry does not expect is a protocol
+error. The victim, clean pin and stale entry rows hold until the entry takes
+its WbGo or WbStale, and the answered entry row holds from then until the
+entry frees.
 
 =============== ================== ============== ================= ============ ============
 condition       CompData           CompData with  Comp              WbGo         WbStale
@@ -274,6 +278,9 @@ clean pin       error              error          error             WbData from 
                                                                     S; entry
                                                                     frees
 stale entry     error              error          error             error        entry frees
+                                                                                 after its
+                                                                                 SnpData
+answered entry  error              error          error             error        error
 no entry        error              error          error             error        error
 =============== ================== ============== ================= ============ ============
 

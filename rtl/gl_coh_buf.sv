@@ -291,13 +291,24 @@ module gl_coh_buf
   );
 
   // WBGO AND WBSTALE
+  // An entry that waits for its answer takes WbGo while it is live and
+  // WbStale once a snoop has made it stale. Every other flit is dropped.
   logic [VbW-1:0] wb_index;
+  logic           wb_named;  // txn names an entry of this build
+  logic           wb_waits;
   logic           wb_take;
+  logic           wb_go;
+  logic           wb_stale;
   logic           wb_ready_q;
 
-  assign wb_index  = wb_i.txn[VbW-1:0];
-  assign wb_stop_o = ~wb_ready_q;
-  assign wb_take   = wb_valid_i & wb_ready_q;
+  assign wb_index    = wb_i.txn[VbW-1:0];
+  assign wb_named    = wb_i.txn[TxnW-1] && wb_i.txn[TxnW-2:0] < (TxnW - 1)'(NumVb);
+  assign wb_waits    = vb_phase_q[wb_index] inside {VbWait, VbClean};
+  assign wb_stop_o   = ~wb_ready_q;
+  assign wb_take     = wb_valid_i & wb_ready_q;
+  assign wb_go       = wb_take & wb_named & wb_waits & wb_i.op == RspWbGo & ~vb_stale_q[wb_index];
+  assign wb_stale    = wb_take & wb_named & wb_waits & wb_i.op == RspWbStale & vb_stale_q[wb_index];
+  assign err_proto_o = wb_take & ~wb_go & ~wb_stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wb_ready_q <= 1'b0;
@@ -305,6 +316,14 @@ module gl_coh_buf
   end
 
   // VICTIM BUFFER
+  logic [NumVb-1:0] vb_sent;  // the entry's line enters DAT out
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVb; v++) begin
+      vb_sent[v] = line_sent && 32'(dat_src) == NumSdb + v;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vb_phase_q  <= {NumVb{VbFree}};
@@ -345,14 +364,18 @@ module gl_coh_buf
           vb_snp_id_q[v] <= vb_snoop_id_i;
         end
 
-        if (wb_take && wb_index == VbW'(v)) begin
-          if (wb_i.op == RspWbGo) vb_phase_q[v] <= vb_phase_q[v] == VbClean ? VbCleanGo : VbGo;
-          else if (vb_owed_q[v]) vb_phase_q[v] <= VbStale;
-          else vb_phase_q[v] <= VbFree;
+        if (wb_go && wb_index == VbW'(v)) begin
+          vb_phase_q[v] <= vb_phase_q[v] == VbClean ? VbCleanGo : VbGo;
+        end
+
+        // The owed SnpData may enter DAT out in the cycle of the WbStale, and
+        // the entry then frees at once.
+        if (wb_stale && wb_index == VbW'(v)) begin
+          vb_phase_q[v] <= vb_owed_q[v] && !vb_sent[v] ? VbStale : VbFree;
         end
 
         // a line leaves DAT out: SnpData first, then WbData
-        if (line_sent && 32'(dat_src) == NumSdb + v) begin
+        if (vb_sent[v]) begin
           if (vb_owed_q[v]) begin
             vb_owed_q[v] <= 1'b0;
             if (vb_phase_q[v] == VbStale) vb_phase_q[v] <= VbFree;
@@ -422,11 +445,6 @@ module gl_coh_buf
     end
   end
 
-  // A WbGo or WbStale for a line that is not waiting for one is dropped.
-  assign err_proto_o = wb_take & (vb_phase_q[wb_index] != VbWait & vb_phase_q[wb_index] != VbClean
-                                  | (wb_i.op == RspWbGo & vb_stale_q[wb_index])
-                                  | wb_i.op == RspComp);
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
@@ -467,6 +485,17 @@ module gl_coh_buf
 
   a_wb_expected :
   assert property (disable iff (!rst_ni) !err_proto_o);
+
+  logic [NumVb-1:0] vb_stale_idle;  // WbStale taken, no SnpData left to send
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVb; v++) begin
+      vb_stale_idle[v] = vb_phase_q[v] == VbStale && !vb_owed_q[v];
+    end
+  end
+
+  a_vb_stale_owes :
+  assert property (disable iff (!rst_ni) vb_stale_idle == '0);
 
   // a WriteClean entry holds no data until its pass, and sends no SnpData
   a_clean_no_snoop_data :

@@ -24,7 +24,8 @@ BIN     := $(IMAGE)/Vgl_coh_tb
 .PHONY: build run
 build: $(BIN)
 
-$(BIN): $(RTL) $(TB) gl_coh_tests.svh gl_coh_tests_races.svh gl_coh_tb_amo.svh Makefile
+$(BIN): $(RTL) $(TB) gl_coh_tests.svh gl_coh_tests_races.svh gl_coh_tests_wb.svh \
+  gl_coh_tb_amo.svh Makefile
 	mkdir -p $(IMAGE)
 	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 $(COVER_FLAGS) \
 	  --x-assign unique --x-initial unique $(DEFS) -I$(CURDIR) \

@@ -586,6 +586,7 @@ module gl_coh_tb;
   gl_rsp_in_flit_t wb_queue[$];
   wb_item_t wb_waiting[$];  // WriteBacks the home has not answered
   bit home_hold;  // the home holds its WriteBack answers
+  int unsigned proto_due;  // stray flits whose protocol error is due
   logic [LineBits-1:0] dat_first[int unsigned];
   logic [LineBits-1:0] exp_wb_data[int unsigned][$];  // by txn, oldest WbGo first
   bit clean_open[line_t];  // WriteClean sent, entry not yet free
@@ -777,7 +778,10 @@ module gl_coh_tb;
         end
       end
 
-      if (err_proto) fail("protocol error flagged");
+      if (err_proto) begin
+        if (proto_due != 0) proto_due--;
+        else fail("protocol error flagged");
+      end
     end
   end
 
@@ -1259,6 +1263,7 @@ module gl_coh_tb;
     bank_store = 0;
     inst_hold = 0;
     home_hold = 0;
+    proto_due = 0;
     fb_valid = '0;
     fb_line = '0;
     fb_state = {NumFb{MoesiI}};

@@ -1546,6 +1546,7 @@ task automatic test_install_room();
 endtask
 
 `include "gl_coh_tests_races.svh"
+`include "gl_coh_tests_wb.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1585,6 +1586,9 @@ task automatic run_test(string name);
     "writeclean_then_store": test_writeclean_then_store();
     "evict_in_flight_snoop": test_evict_in_flight_snoop();
     "snoop_owes_data_in_i": test_snoop_owes_data_in_i();
+    "wb_stray_victim": test_wb_stray_victim();
+    "wb_stray_clean": test_wb_stray_clean();
+    "wb_stale_race": test_wb_stale_race();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
