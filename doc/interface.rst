@@ -621,10 +621,11 @@ Op                  Value Memory effect                              Response ``
 * Atomics never get RETRY.
 
 Every atomic is ordered after every store that transferred before it, because
-it waits until the store buffer is empty. Stores that transfer after the
-atomic's request are performed after it, and ``st_stop_o`` may stay asserted
-while an atomic is in progress. A load whose request transfers after an
-atomic's response sees the atomic's result.
+it waits until the store buffer is empty. This holds for every response, an
+ERROR or a failed SC included. Stores that transfer after the atomic's request
+are performed after it, and ``st_stop_o`` may stay asserted while an atomic is
+in progress. A load whose request transfers after an atomic's response sees
+the atomic's result.
 
 LR and SC
 ~~~~~~~~~

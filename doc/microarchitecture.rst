@@ -514,10 +514,10 @@ flush-all walker.
 Sequence
 ~~~~~~~~
 
-A request with op 14 or 15, or a misaligned LR, SC or AMO, is answered ERROR
-in the next cycle and has no effect. An SC whose line does not hold the
-reservation is answered 1 in the next cycle and clears the reservation. Every
-other request goes through these steps.
+Every request goes through these steps. A request with op 14 or 15, or a
+misaligned LR, SC or AMO, is answered ERROR after step 1 and has no effect.
+An SC whose line does not hold the reservation clears the reservation when
+the request transfers and is answered 1 after step 1.
 
 #. The store buffer is held (``hold_i`` of ``gl_st_buf``) from the cycle after
    the request transfers until the response is loaded. The unit waits for

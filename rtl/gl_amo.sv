@@ -121,12 +121,16 @@ module gl_amo
   logic req_lr;
   logic req_sc;
   logic req_cbo;
+  logic req_aligned;
+  logic req_refused;  // op 14 or 15, or misaligned
   logic sc_direct;  // an SC of a whole word writes without reading
 
-  assign req_lr    = req_q.op == AmoLr;
-  assign req_sc    = req_q.op == AmoSc;
-  assign req_cbo   = req_q.op inside {AmoCboClean, AmoCboInval, AmoCboFlush};
-  assign sc_direct = req_sc & req_q.dword;
+  assign req_lr      = req_q.op == AmoLr;
+  assign req_sc      = req_q.op == AmoSc;
+  assign req_cbo     = req_q.op inside {AmoCboClean, AmoCboInval, AmoCboFlush};
+  assign req_aligned = req_q.dword ? req_q.pa[2:0] == 3'd0 : req_q.pa[1:0] == 2'd0;
+  assign req_refused = req_q.op > AmoCboFlush || !req_cbo && !req_aligned;
+  assign sc_direct   = req_sc & req_q.dword;
 
   // RESERVATION AND HOLD WINDOW
   // The reservation names one line and the way its LR was granted in. The
@@ -223,25 +227,24 @@ module gl_amo
     alu_load   = 1'b0;
     alu_run    = 1'b0;
 
+    // A refused atomic and an SC without its reservation wait in AmoDrain
+    // too, because every response is ordered after the stores before it.
     case (state_q)
       AmoIdle: begin
         if (req_fire) begin
-          if (!new_known || !new_aligned) begin
-            do_respond = 1'b1;
-            rsp_error  = 1'b1;
-          end else if (amo_req_i.op == AmoSc && !new_reserved) begin
-            do_respond = 1'b1;
-            rsp_data   = ScFailed;
-            res_clear  = 1'b1;
-          end else begin
-            state_d = AmoDrain;
-            if (amo_req_i.op == AmoLr || (new_cbo && new_reserved)) res_clear = 1'b1;
+          state_d = AmoDrain;
+          if (new_known && new_aligned) begin
+            if (amo_req_i.op == AmoLr || (amo_req_i.op == AmoSc && !new_reserved)
+                || (new_cbo && new_reserved))
+              res_clear = 1'b1;
           end
         end
       end
 
       AmoDrain: begin
-        do_issue = st_empty_i;
+        do_respond = st_empty_i & req_refused;
+        rsp_error  = req_refused;
+        do_issue   = st_empty_i & ~req_refused;
       end
 
       AmoSend: begin
@@ -379,7 +382,7 @@ module gl_amo
     // RESPONSE
     if (do_respond) begin
       state_d = AmoRespond;
-      if (state_q != AmoIdle && req_sc && rsp_error) res_clear = 1'b1;
+      if (req_sc && rsp_error && !req_refused) res_clear = 1'b1;
     end
 
     // A flush start clears the reservation, so no window opens across it.
@@ -388,7 +391,7 @@ module gl_amo
 
   always_comb begin
     rsp_d        = '0;
-    rsp_d.id     = (state_q == AmoIdle) ? amo_req_i.id : req_q.id;
+    rsp_d.id     = req_q.id;
     rsp_d.data   = rsp_error ? '0 : rsp_data;
     rsp_d.status = rsp_error ? LdError : LdOk;
   end
@@ -608,6 +611,18 @@ module gl_amo
 
   a_one_open :
   assert property (disable iff (!rst_ni) open_q <= 2'd1);
+
+  // A response is loaded only after the store buffer has been seen empty in
+  // a cycle after the request's own.
+  logic st_seen_empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) st_seen_empty_q <= 1'b0;
+    else st_seen_empty_q <= !req_fire && (st_seen_empty_q || st_empty_i);
+  end
+
+  a_rsp_after_stores :
+  assert property (disable iff (!rst_ni) rsp_load |-> !req_fire && (st_seen_empty_q || st_empty_i));
 
   a_rsp_has_req :
   assert property (disable iff (!rst_ni) amo_rsp_valid_o |-> open_q == 2'd1);
