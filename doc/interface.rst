@@ -507,8 +507,9 @@ Each way holds an 8-bit micro-tag. A load's hash is VA[19:12] XOR VA[27:20]
 (``utag_hash`` of ``vpn``). A hit is predicted right when the way holding the
 line is the only way of the set that carries the load's hash, and wrong when
 only other ways carry it. When no way or several ways carry it, either can
-happen. A mispredicted hit writes the load's hash into its way, so the same
-load repeated hits at 3 cycles. An install writes the hash of the load that
+happen. A mispredicted hit writes the load's hash into its way, and the way
+that was predicted keeps it, so the same load repeated may hit at 3 or at 4
+cycles. An install writes the hash of the load that
 allocated the miss, so the first hit of that load's page on the new line is
 predicted. A later load that joined the miss through another virtual page
 keeps the first load's hash. A line brought in by a store gets the hash of
@@ -566,7 +567,8 @@ its address is recorded in ``ERR_ADDR``.
   line in M. Until then, snoops do not see it.
 * ``sb_empty_o`` is low from the cycle after a store transfers until every
   store that has transferred has been performed or dropped. A store that is
-  performed is seen by every later snoop and by every load.
+  performed is seen by every later snoop and by every load. A misaligned
+  store is dropped at once, so it lowers ``sb_empty_o`` for one cycle only.
 
 A CompData with the error flag for a line that a store buffer entry is
 waiting on drops that entry, with every store merged into it. A store to the
@@ -614,17 +616,21 @@ Op                  Value Memory effect                              Response ``
   absent line, and CBO clean on a clean line, send nothing.
 * The response transfers after the writeback has ended (its data has left on
   DAT out, or WbStale arrived). A CBO that sends no writeback still waits
-  until the data beats already queued for DAT out have left, because its line
-  may have just left the victim buffer with its data still queued.
+  until the beats that had left the victim and snoop data buffers for DAT out
+  when it was decided have gone out on the link, because its line may have
+  just left the victim buffer. A CBO whose line is still in the victim buffer
+  waits until the line has left it, because the state pipe retries it
+  (chapter "State pipe", section "T1: compare and decide").
 * A CompData with the error flag for the atomic's line gives ERROR with no
   effect.
 * Atomics never get RETRY.
 
 Every atomic is ordered after every store that transferred before it, because
-it waits until the store buffer is empty. Stores that transfer after the
-atomic's request are performed after it, and ``st_stop_o`` may stay asserted
-while an atomic is in progress. A load whose request transfers after an
-atomic's response sees the atomic's result.
+it waits until the store buffer is empty. This holds for every response, an
+ERROR or a failed SC included. Stores that transfer after the atomic's request
+are performed after it, and ``st_stop_o`` may stay asserted while an atomic is
+in progress. A load whose request transfers after an atomic's response sees
+the atomic's result.
 
 LR and SC
 ~~~~~~~~~
@@ -878,6 +884,9 @@ Cause          Sent when
 ============== ==================================================================
 
 SnpShared, CBO clean and snoops that find no valid copy send no notice.
+Neither does a fill that installs nothing after a grant of I, O or an unused
+code, or after the error flag on one beat only, even when loads were answered
+with its data.
 
 * A notice for a line transfers only after every load response, on every port,
   that carries data read from that line before it left.
@@ -1154,6 +1163,11 @@ credits. Should ``link_ack_i`` fall while the link is up, the cache drops its
 request, clears its credit counts and starts again at step 2. What it keeps
 is given under `Reset of the home`_.
 
+Every input from the home, ``link_ack_i`` included, must change only on edges
+of ``clk_i``, also when the home's reset asserts, because the cache samples
+them with no synchronizer. The home must take ``link_req_o`` through a
+synchronizer (see `Reset`_).
+
 Reset
 -----
 
@@ -1191,7 +1205,8 @@ is low and a request is accepted. A load that misses then waits for the link,
 so the response follows the handshake and the first fill.
 
 During reset ``link_req_o`` and ``err_irq_o`` are low and ``sb_empty_o`` is
-high.
+high. ``link_req_o`` and the valid and credit outputs of the fabric port fall
+asynchronously when ``rst_ni`` asserts.
 
 Reset of the home
 ~~~~~~~~~~~~~~~~~

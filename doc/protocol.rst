@@ -90,7 +90,7 @@ field         bits  meaning
 ============= ===== =============================================================
 ``op``        1     WbData or SnpData
 ``id``        6     ``txn`` of the WbGo for WbData, ``snp_id`` for SnpData
-``beat``      1     which half of the line
+``beat``      1     which half of the line; beat 0 leaves first
 ``data``      256   line bytes 32 x ``beat`` up
 ============= ===== =============================================================
 
@@ -106,8 +106,8 @@ field         bits  meaning
 ``data``      256   line bytes 32 x ``beat`` up
 ============= ===== =============================================================
 
-The two beats of one CompData are sent back to back on DAT in, with no beat of
-another transaction between them. The cache takes a fill buffer line at the
+On DAT in, no beat of another transaction may come between the two beats of
+one CompData, but idle cycles may. The cache takes a fill buffer line at the
 first beat and frees it only after the install, so with beats of several reads
 interleaved the head of DAT in could wait for a fill buffer line that only a
 second beat behind it can free. The cache does not check this rule, and a home
@@ -265,8 +265,12 @@ any other error (see below). The snoop gets no SnpResp and no data, and no
 state changes for it. The earlier snoop is answered as before, and its data
 is sent once.
 
-Responses. The cache finds the MSHR or victim buffer entry by ``txn``. An
-arriving flit that the entry does not expect is a protocol error.
+Responses. The cache finds the MSHR or victim buffer entry by ``txn``. A
+``txn`` with ``victim`` high and an ``index`` of ``Cfg.NumVictBuf`` or more
+names no entry. An arriving flit that the entry does not expect is a protocol
+error. The victim, clean pin and stale entry rows hold until the entry takes
+its WbGo or WbStale, and the answered entry row holds from then until the
+entry frees.
 
 =============== ================== ============== ================= ============ ============
 condition       CompData           CompData with  Comp              WbGo         WbStale
@@ -289,6 +293,9 @@ clean pin       error              error          error             WbData from 
                                                                     S; entry
                                                                     frees
 stale entry     error              error          error             error        entry frees
+                                                                                 after its
+                                                                                 SnpData
+answered entry  error              error          error             error        error
 no entry        error              error          error             error        error
 =============== ================== ============== ================= ============ ============
 
@@ -320,8 +327,8 @@ store buffer entries for the line are dropped with a sticky error and its
 address, nothing is installed and CompAck is still sent. A home that sets the
 flag on one beat only breaks the rule that it is equal in both beats. The
 cache then takes the whole CompData as flagged, and every target not yet
-answered gets ERROR, so no load is answered with data after the notice that
-the line was not installed. Loads already answered from a clean first beat
+answered gets ERROR, so no load gets data from the line once the cache has
+decided not to install it. Loads already answered from a clean first beat
 keep their data.
 
 Grant checks

@@ -468,17 +468,12 @@ module gl_coh_tb;
 
   // A snoop that a home keeping H6 never sends: on a line that still owes
   // data, or with the id of a snoop whose data is still owed. The pipe drops
-  // it, so nothing is expected for it and the reference does not change. Its
-  // protocol error is allowed once.
-  int unsigned proto_allowed;
-  int unsigned proto_seen;
-
+  // it, so nothing is expected for it and the reference does not change.
   task automatic bad_snoop(logic [LineW-1:0] line, gl_snp_op_e op, int unsigned id);
     gl_snp_flit_t flit;
     flit.op     = op;
     flit.snp_id = SnpIdW'(id);
     flit.line   = line;
-    proto_allowed++;
     snp_queue.push_back(flit);
   endtask
 
@@ -607,6 +602,7 @@ module gl_coh_tb;
   gl_rsp_in_flit_t wb_queue[$];
   wb_item_t wb_waiting[$];  // WriteBacks the home has not answered
   bit home_hold;  // the home holds its WriteBack answers
+  int unsigned proto_due;  // stray flits whose protocol error is due
   logic [LineBits-1:0] dat_first[int unsigned];
   logic [LineBits-1:0] exp_wb_data[int unsigned][$];  // by txn, oldest WbGo first
   bit clean_open[line_t];  // WriteClean sent, entry not yet free
@@ -800,9 +796,8 @@ module gl_coh_tb;
       end
 
       if (err_proto) begin
-        if (proto_allowed == 0) fail("protocol error flagged");
-        else proto_allowed--;
-        proto_seen++;
+        if (proto_due != 0) proto_due--;
+        else fail("protocol error flagged");
       end
     end
   end
@@ -1285,8 +1280,7 @@ module gl_coh_tb;
     bank_store = 0;
     inst_hold = 0;
     home_hold = 0;
-    proto_allowed = 0;
-    proto_seen = 0;
+    proto_due = 0;
     fb_valid = '0;
     fb_line = '0;
     fb_state = {NumFb{MoesiI}};
@@ -1325,7 +1319,6 @@ module gl_coh_tb;
     check_array();
     check_touch();
     if (exp_rsp.size() != 0) fail($sformatf("%0d snoops never answered", exp_rsp.size()));
-    if (proto_allowed != 0) fail($sformatf("%0d dropped snoops flagged no error", proto_allowed));
 
     $display(
         "%s seed %0d: %0d snoops, %0d SnpResp, %0d SnpData, %0d WbData, %0d fills, %0d upgrades",

@@ -1551,6 +1551,7 @@ endtask
 
 `include "gl_coh_tests_races.svh"
 `include "gl_coh_tests_owed.svh"
+`include "gl_coh_tests_wb.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1592,6 +1593,9 @@ task automatic run_test(string name);
     "snoop_owes_data_in_i": test_snoop_owes_data_in_i();
     "many_owed_lines": test_many_owed_lines();
     "owing_snoop_dropped": test_owing_snoop_dropped();
+    "wb_stray_victim": test_wb_stray_victim();
+    "wb_stray_clean": test_wb_stray_clean();
+    "wb_stale_race": test_wb_stale_race();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask

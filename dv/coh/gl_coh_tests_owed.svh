@@ -90,19 +90,19 @@ endfunction
 // state pipe asserts against every protocol error, so assertions are off
 // around the drop.
 task automatic drop_snoop(string what, logic [LineW-1:0] line, gl_snp_op_e op, int unsigned id);
-  int unsigned seen = proto_seen;
   int unsigned waited = 0;
+  proto_due = 1;
   $assertoff;
   bad_snoop(line, op, id);
-  while (proto_seen == seen && waited < 20) begin
+  while (proto_due != 0 && waited < 20) begin
     step();
     waited++;
   end
   step(3);
   $asserton;
   if (snp_queue.size() != 0) fail($sformatf("%s: snoop not taken", what));
-  if (proto_seen != seen + 1)
-    fail($sformatf("%s: %0d protocol errors flagged, expected 1", what, proto_seen - seen));
+  if (proto_due != 0) fail($sformatf("%s: no protocol error flagged", what));
+  proto_due = 0;
 endtask
 
 // Snoops that a home keeping H6 never sends meet owed data: an owing way in
