@@ -640,7 +640,8 @@ sets the reservation and opens a hold window on the line of ``LR_HOLD`` cycles
 (register ``CONTROL``). Snoops on the line wait while the window is open. An
 SC or a CBO on the line closes the window early.
 
-* The reservation is cleared by any snoop on its line, the line leaving the
+* The reservation is cleared by any snoop on its line that is not dropped as
+  a protocol error, the line leaving the
   cache (replacement, CBO, flush-all), another LR, any SC, a CBO on the line,
   and reset. Loads and stores of this core leave it alone.
 * An SC succeeds when the reservation is set, covers the SC's line and the
@@ -1191,7 +1192,8 @@ Reset does the following:
 * Every line becomes I. SRAM contents are not reset and are never trusted.
 * Every MSHR, pending miss, fill, victim, snoop data and store buffer entry is
   cleared, along with every response buffer, the notice queue, the
-  reservation, every lock and hold window, and every credit count.
+  reservation, every lock and hold window, every owed data slot and owing
+  flag, and every credit count.
 * The registers take their reset values.
 * Loads, stores, atomics and register requests in flight are lost with no
   response. Committed stores not yet performed and dirty lines are lost, and
@@ -1217,7 +1219,10 @@ When ``link_ack_i`` falls while the link is up, the cache drops
 states, and the MSHRs, the victim and store buffers and the flits waiting to
 be sent are kept. Those flits go out once the new link is up. A transaction
 that the home ended is not recovered, so a load, store or atomic that waits
-on it gets no response.
+on it gets no response. Owed snoop data is kept too and leaves after the new
+handshake under its ``snp_id``, so the home keeps each snoop of this cache
+open across the drop, and reuses none of their ids, until the SnpResp and any
+SnpData have arrived.
 
 A home that loses its directory state must therefore reset the cache too, by
 asserting ``rst_ni`` no later than it drops ``link_ack_i``. The home's own
@@ -1367,12 +1372,16 @@ reference model must accept both.
        ``EvnSnoop`` notice, since loads may have read the critical beat.
    * - Snoops to different lines
      - Answered in any order.
-   * - Snoop and a line whose data is still owed to an earlier snoop, or a
-       snoop with the ``snp_id`` of such a snoop
+   * - Snoop and a line that owes data to an earlier snoop, or a snoop with
+       the ``snp_id`` of such a snoop
      - A protocol error of the home (chapter "Fabric protocol", section
-       "Cache transitions"). The later snoop is dropped with
-       ``ERR_STATUS.PROTOCOL`` set and gets no SnpResp and no data. The
-       earlier snoop's data is sent once.
+       "Cache transitions"). A line owes data while the data is still in its
+       way or fill buffer line and has not been copied to a snoop data
+       buffer. Of the two snoops, the one the state pipe decides second is
+       dropped with ``ERR_STATUS.PROTOCOL`` set and gets no SnpResp and no
+       data. It can be the earlier to arrive, when it waited for a lock or
+       a hold window. The other snoop's data is sent once. Other breaches of
+       H6 are not detected, and the snoops are answered from the tables.
 
 Performance
 -----------
@@ -1405,5 +1414,6 @@ These targets are measured at the ports.
      - REQ and DAT out without credits, notices stopped
 
 The fill latency is counted from a read's transfer on REQ to the transfer of
-its last data beat on DAT in.
+its last data beat on DAT in. The snoop bound applies to every snoop that is
+not a protocol error, since a dropped snoop gets no SnpResp.
 

@@ -464,7 +464,8 @@ The home cannot tell E from M, and after a WriteClean its owner may be clean.
 * H6. The home never has two snoops open for one line at one cache, and it
   never sends a ``snp_id`` to a cache while the snoop that last carried it
   there is open. A snoop is complete when its SnpResp and, if flagged, both
-  beats of its SnpData have arrived.
+  beats of its SnpData have arrived, and it stays open across a drop of the
+  link's acknowledge until then.
 * H7. Grants, given when every snoop of the transaction is complete:
 
   ============================ ================================== ===============================

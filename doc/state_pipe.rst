@@ -224,7 +224,7 @@ line busy until it arrives. Three rules give the bound.
   free. It needs no other reservation.
 
 DAT out takes the snoop data buffer lines ahead of the victim buffer, and
-sends the two beats of a line back to back.
+sends the two beats of a line with no beat of another line between them.
 
 The bound is stated for an owed line from the T2 cycle that left it owed to
 the cycle in which its second beat leaves DAT out. The wait is at most
@@ -391,7 +391,9 @@ I), the victim buffer (unless already stale).
   transitions"). The line is owing when a way whose tag matches has its
   owing flag set, in any state, or when a fill buffer line of the line owes
   snoop data. The id check also sees the slot that T2 writes in the same
-  cycle. T1 drops such a snoop ahead of the lock check: it reaches no T2,
+  cycle. Of two snoops with one id, the one that reaches T1 second is
+  dropped, even if it arrived first and waited in a wait slot. T1 drops such
+  a snoop ahead of the lock check: it reaches no T2,
   gets no SnpResp and no data, gives its RSP slot back and raises
   ``err_proto_o`` in the next cycle. The unit test
   ``coh_owing_snoop_dropped`` (and ``coh_small_owing_snoop_dropped``) sends
@@ -702,8 +704,8 @@ The bank queue is a FIFO in front of the data array's line port. A line
 operation is granted on all eight banks at once, and read data is captured
 one cycle after the grant. The victim buffer sends WbData after WbGo, and a
 stale entry frees on WbStale once its SnpData has left. DAT out takes snoop
-data ahead of writebacks, sends the two beats of a line back to back, and
-holds one line in its output buffer.
+data ahead of writebacks, sends the two beats of a line with no beat of
+another line between them, and holds one line in its output buffer.
 
 T2 raises ``touch_valid_o`` with ``touch_line_o`` for every snoop and every
 line that leaves a way, by replacement, CBO or walk, so the atomic unit can
