@@ -447,6 +447,10 @@ Short waits, such as a bank conflict, stall the pipe through ``stop`` instead.
      - The line is in the fill buffer waiting to be installed.
      - the install has written the state
    * - RETRY
+     - The line's read has had a DAT in beat with the error flag, and the
+       cache has not yet taken the last beat of that CompData.
+     - the last beat is taken
+   * - RETRY
      - The load misses and the store buffer holds some of its bytes but not
        all.
      - those stores drain
@@ -457,7 +461,7 @@ Short waits, such as a bank conflict, stall the pipe through ``stop`` instead.
    * - ERROR
      - The CompData for the line arrived with its error flag. Every live
        target of that MSHR gets ERROR, including loads that merged into it
-       later.
+       later, within the bound given under `Committed stores`_.
      -
 
 A misaligned load that is cancelled gets no response, since the cancel
@@ -569,10 +573,20 @@ its address is recorded in ``ERR_ADDR``.
   performed is seen by every later snoop and by every load.
 
 A CompData with the error flag for a line that a store buffer entry is
-waiting on drops that entry, with every store merged into it. A store to the
-line stays mergeable until the drop, which comes a few cycles after the last
-beat, so a store that transfers after the first error beat may be dropped as
-well. This sets ``STORE_LOST`` and records the line in ``ERR_ADDR``.
+waiting on drops that entry, with every store merged into it. This sets
+``STORE_LOST`` and records the line in ``ERR_ADDR``. A store to the line
+stays mergeable until the drop, so a store that transfers shortly before or
+after the CompData may be dropped as well. The bound is counted from the
+transfer of the CompData's last beat on DAT in, and holds whatever the fill
+buffer and the DAT in queue are doing:
+
+* A store that transfers 3 or more cycles after that beat is performed. It
+  is never dropped by that CompData.
+* A load whose request transfers 3 or more cycles after that beat is never
+  answered ERROR by that CompData.
+
+Such a store takes a new entry, which asks for the line again once the
+failed read has ended, and such a load gets RETRY or misses again.
 
 Atomics and CBOs
 ----------------

@@ -128,6 +128,14 @@ MSHRs and fabric port
 
 * REQ (reads and upgrades): ``req_valid_o``, ``req_flit_o``, ``req_stop_i``.
 * DAT in: ``dat_valid_i``, ``dat_flit_i``, ``dat_stop_o``.
+* DAT in error report: ``dat_err_valid_i``, ``dat_err_txn_i`` and
+  ``dat_err_beat_i``, from ``mshr_dat_err_valid_o``, ``mshr_dat_err_txn_o``
+  and ``mshr_dat_err_beat_o`` of ``gl_fab``. A register of the fabric port
+  shows every DAT in beat with the error flag in the cycle after the port
+  accepted it, with its ``txn`` and beat index. It has no handshake. The
+  port accepts a beat only while the link is up, and the register is
+  cleared in reset. The beat itself reaches ``dat_valid_i`` no earlier than
+  its report (see `Fill errors in the MSHRs`_).
 * Comp: ``comp_valid_i``, ``comp_flit_i``, ``comp_stop_o``.
 * CompAck: ``ack_valid_o``, ``ack_flit_o``, ``ack_stop_i``.
 
@@ -190,8 +198,11 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
 * A snoop that leaves the line I before Comp converts the upgrade through
   ``upg_convert_i``, and the MSHR then waits for CompData. An Upgrade that is
   already shown on REQ keeps its op there, since the home answers an Upgrade
-  from a non-holder with CompData. A CompData that reaches an MSHR still
-  waiting for Comp converts it as well.
+  from a non-holder with CompData. The state pipe raises ``upg_convert_i``
+  in T2, in the cycle it pushes the snoop's SnpResp, so the MSHR waits for
+  CompData before the SnpResp can leave the fabric port. A CompData beat for
+  an MSHR that still waits for Comp is dropped as a protocol error, and the
+  MSHR keeps waiting for its Comp.
 
 Wakes are one-cycle pulses, registered in the MSHRs.
 
@@ -202,26 +213,33 @@ Wakes are one-cycle pulses, registered in the MSHRs.
 * ``fb_perm_o`` per fill buffer line and ``inst_o.perm`` for an upgrade name
   the store buffer entry or the atomic unit waiting on the line
   (``gl_perm_tgt_t``). A fill buffer line whose targets include a store or
-  the atomic unit at its last beat sends its CompAck only after
-  ``inst_done_i``, unless the CompData carried the error flag.
+  the atomic unit at its last beat holds its CompAck until ``inst_done_i``,
+  unless the CompData failed.
 * CompAcks of one ``txn`` leave in order (chapter "Fabric protocol", section
-  "Cache transitions"). While a fill buffer line on a ``txn`` is full or
-  installing and offers no CompAck, it may be holding one, so every other
-  CompAck on that ``txn`` waits. This covers a newer fill and an upgrade that
-  reused the MSHR. A CompAck that is already offered under a stop stays
-  offered, because a line that starts to hold its own later is newer.
+  "Cache transitions"). When a fill buffer line comes to owe its CompAck (at
+  its last beat, or when a voided read takes it), it notes the other lines
+  on its ``txn`` that still owe one. It offers its own only after those have
+  left. An upgrade's CompAck waits while any fill buffer line on its ``txn``
+  owes one, because that fill freed the MSHR before the upgrade took it. A
+  line whose CompAck has left holds nothing back, and a line whose
+  CompAck is held for its install holds back only the newer CompAcks on its
+  ``txn``. An offered CompAck stays offered under a stop, since no older one
+  can appear behind it.
 * A permission miss marked ``perm_handover_i`` is the Upgrade that the state
   pipe sends for the target of the fill it installs. It is not compared with
   the fill buffer line of the ``inst_done_i`` in that cycle, which frees in
   the next cycle.
 * ``st_wake_err_o[entry]`` and ``amo_wake_err_o`` pulse instead when the
-  CompData carried the error flag, two cycles after its last beat. Nothing is
-  installed for that line.
+  CompData fails. A store entry gets its pulse one cycle after the error
+  report that marks its read failing, and the atomic unit two cycles after
+  the last beat (see `Fill errors in the MSHRs`_). Nothing is installed for
+  that line.
 
 MSHRs and register file
 
-* ``err_fill_o`` with ``err_fill_line_o`` pulses for one cycle after the last
-  beat of a CompData with the error flag.
+* ``err_fill_o`` with ``err_fill_line_o`` pulses for one cycle after the
+  error report that marks a read failing, or after the last beat of a failed
+  CompData that no report marked.
 * ``err_proto_o`` pulses for one cycle after a DAT in beat or a Comp that no
   MSHR expects has been dropped, after the last beat of a CompData with a
   grant error (once per CompData), and after a Comp taken as a grant error
@@ -352,6 +370,41 @@ The cases where the kill meets other events work out as follows.
 
 The kill still lowers ``ld_rsp_valid_o`` in its own cycle inside the load
 pipes, so the SDC budget of that path does not change.
+
+Fill errors in the MSHRs
+------------------------
+
+A CompData beat with the error flag can wait a long time in DAT in before an
+MSHR takes it. A first beat waits at the head of the receive buffer until a
+fill buffer line is free, and a flagged CompData may sit behind a clean one
+that waits there. The MSHRs therefore act on the fabric port's error report
+instead of the beat. Cycles below count from the cycle A in which the port
+accepts the flagged beat.
+
+* In A+1 the report names the ``txn`` and beat. An MSHR that waits for
+  CompData (a read, or a converted upgrade) and has not taken that beat is
+  marked failing. A report for any other MSHR is ignored, and the beat
+  itself is judged when it reaches the MSHR.
+* In the same cycle the store targets of the read, wherever its list is
+  (the MSHR, or its open fill buffer line after the first beat), and a store
+  merging in A+1, get their error wake. It leaves ``st_wake_err_o`` in A+2.
+  The store buffer registers it and drops the entries in A+3, so a store
+  that transfers in A+3 or later takes a new entry.
+* From A+2 the failing MSHR and its open fill buffer line take no target.
+  Loads get MissRetry, and so do permission misses, which the store buffer
+  and the atomic unit ask again later. A load handed over in A+1 still joins
+  and gets ERROR.
+* ``err_fill_o`` pulses in A+2 with the line.
+* The load and atomic targets are answered when the last beat is taken, as
+  for any failed CompData. A failing read fails at its last beat whatever
+  the flags of the beats it takes, its store targets are not woken a second
+  time, and its CompAck is not held.
+* A Comp for a failing read is dropped as a protocol error, since a beat of
+  the CompData has arrived.
+
+The bound that the interface chapter gives in section "Committed stores"
+follows from these cycles, with the flag on the last beat only as the worst
+case.
 
 REQ order in the fabric port
 ----------------------------
