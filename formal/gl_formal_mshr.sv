@@ -195,7 +195,8 @@ module gl_formal_mshr
 
   // HOME
   // The home answers only what was sent on REQ: a read with CompData, an
-  // upgrade with Comp while the MSHR still shows an upgrade, or with CompData.
+  // upgrade with Comp while the MSHR still shows an upgrade, or with CompData
+  // once a conversion has cleared it.
   // The two beats of one CompData go back to back, the requested beat first,
   // with one grant (S, E or M) and one error flag. Grant, error, data, choice
   // of transaction and timing are free.
@@ -240,7 +241,8 @@ module gl_formal_mshr
       endcase
       dat_free_flit.error = rare(stim_i[AtDat+IdxW+3+:3]);
       dat_free_valid = stim_i[AtDat+IdxW] && home_open_q[dat_free_index] &&
-          home_beat_q[dat_free_index] == '0;
+          home_beat_q[dat_free_index] == '0 &&
+          !(home_upgrade_q[dat_free_index] && mshr_upgrade[dat_free_index]);
     end
     dat_free_flit.txn = TxnW'(dat_free_index);
   end

@@ -228,6 +228,7 @@ module gl_mshr
   logic         [   NumFb-1:0]               fb_open;
   logic         [   NumFb-1:0]               fb_full;
   logic         [   NumFb-1:0]               fb_ack;
+  logic         [   NumFb-1:0]               fb_owe;  // CompAck not yet sent, offered or held
   logic         [   NumFb-1:0][    IdxW-1:0] fb_txn;
   logic         [   NumFb-1:0][    CntW-1:0] fb_count;
   gl_moesi_e    [   NumFb-1:0]               fb_inst_grant;
@@ -331,8 +332,7 @@ module gl_mshr
     dat_index = dat_flit_i.txn[IdxW-1:0];
     dat_beat = dat_flit_i.beat;
     dat_expected = dat_flit_i.txn[TxnW-1:IdxW] == '0 && 32'(dat_index) < NumMshr &&
-        (mshr_wait_data[dat_index] || mshr_wait_comp[dat_index]) &&
-        !mshr_beat[dat_index][dat_beat];
+        mshr_wait_data[dat_index] && !mshr_beat[dat_index][dat_beat];
     dat_needs_fb = dat_expected && !mshr_has_fb[dat_index];
     dat_last = dat_expected && mshr_beat[dat_index][!dat_beat];
     dat_fb = dat_needs_fb ? fb_alloc_index : mshr_fb[dat_index];
@@ -469,36 +469,23 @@ module gl_mshr
   logic                ack_fire;
   logic                ack_fire_fill;
 
-  logic [   NumFb-1:0] ack_quiet;  // full or installing, CompAck held or already sent
-  logic [   PickW-1:0] ack_behind;  // an older fill on the same txn may hold its CompAck
-  logic [   PickW-1:0] ack_kept;
+  logic [ NumMshr-1:0] ack_fill_owed;  // a fill on this txn still owes its CompAck
 
+  // The fill buffer orders its own CompAcks on a txn by age. A fill that owes one on the txn
+  // of an upgrade is older, because it freed the MSHR before the upgrade took it.
   always_comb begin
-    // A fill's CompAck held for its install is not in fb_ack. Every other CompAck on its txn
-    // waits while the line is full or installing without offering one, because the home
-    // would take it for the held one. A locked CompAck stays offered, since a line that
-    // starts to hold its own after the lock is newer.
-    for (int unsigned f = 0; f < NumFb; f++) ack_quiet[f] = fb_valid_o[f] && !fb_ack[f];
-    ack_behind = '0;
-    for (int unsigned g = 0; g < NumFb; g++) begin
-      for (int unsigned f = 0; f < NumFb; f++) begin
-        if (f != g && ack_quiet[f] && fb_txn[f] == fb_txn[g]) ack_behind[g] = 1'b1;
-      end
-    end
     for (int unsigned i = 0; i < NumMshr; i++) begin
+      ack_fill_owed[i] = 1'b0;
       for (int unsigned f = 0; f < NumFb; f++) begin
-        if (ack_quiet[f] && fb_txn[f] == IdxW'(i)) ack_behind[NumFb+i] = 1'b1;
+        if (fb_owe[f] && fb_txn[f] == IdxW'(i)) ack_fill_owed[i] = 1'b1;
       end
     end
-    ack_kept = ack_lock_q ? PickOne << ack_lock_index_q : '0;
 
-    // Fills go first, so an upgrade's CompAck never passes an older fill's on the same txn.
     ack_cand = '0;
     for (int unsigned f = 0; f < NumFb; f++) ack_cand[f] = fb_ack[f];
-    if (!(|fb_ack) || ack_lock_q) begin
-      for (int unsigned i = 0; i < NumMshr; i++) ack_cand[NumFb+i] = mshr_acking[i];
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      ack_cand[NumFb+i] = mshr_acking[i] && !ack_fill_owed[i];
     end
-    ack_cand         = ack_cand & (~ack_behind | ack_kept);
     ack_onehot       = rr_pick(ack_cand, ack_above_q);
     ack_sel          = ack_lock_q ? ack_lock_index_q : index_of(ack_onehot);
 
@@ -672,6 +659,7 @@ module gl_mshr
     .open_o           (fb_open),
     .full_o           (fb_full),
     .ack_o            (fb_ack),
+    .owe_o            (fb_owe),
     .txn_o            (fb_txn),
     .count_o          (fb_count),
     .inst_grant_o     (fb_inst_grant),

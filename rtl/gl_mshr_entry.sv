@@ -338,9 +338,7 @@ module gl_mshr_entry
 
       if (req_fire_i && req_index_i == IdxW'(i)) state_d[i] = miss_d[i].upgrade ? MsComp : MsData;
 
-      // CompData for an upgrade converts it as well
       if (dat_take_i && dat_index_i == IdxW'(i)) begin
-        miss_d[i].upgrade     = 1'b0;
         beat_d[i][dat_beat_i] = 1'b1;
         has_fb_d[i]           = 1'b1;
         fb_d[i]               = dat_fb_i;
@@ -479,6 +477,9 @@ module gl_mshr_entry
   // an Upgrade never waits in the queue, out of the state pipe's view
   a_pend_no_upgrade :
   assert property (!pend_upgrade);
+  // only a read or a converted upgrade takes beats
+  a_beat_for_read :
+  assert property (dat_take_i |-> state_q[dat_index_i] == MsData && !miss_q[dat_index_i].upgrade);
   // a queue head taking an MSHR is on REQ in the next cycle
   a_head_req_next :
   assert property (head_move |=> sending_o != '0);

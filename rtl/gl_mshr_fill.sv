@@ -66,7 +66,8 @@ module gl_mshr_fill
   output logic      [NumFb-1:0]           seen_o,        // open, full or installing
   output logic      [NumFb-1:0]           open_o,
   output logic      [NumFb-1:0]           full_o,
-  output logic      [NumFb-1:0]           ack_o,         // CompAck owed
+  output logic      [NumFb-1:0]           ack_o,         // CompAck offered
+  output logic      [NumFb-1:0]           owe_o,         // CompAck not yet sent
   output logic      [NumFb-1:0][IdxW-1:0] txn_o,
   output logic      [NumFb-1:0][CntW-1:0] count_o,
   output gl_moesi_e [NumFb-1:0]           inst_grant_o,  // as decided at the first beat
@@ -154,6 +155,8 @@ module gl_mshr_fill
   logic      [NumFb-1:0]               ack_d;
   logic      [NumFb-1:0]               ack_hold_q;  // CompAck waits for the install
   logic      [NumFb-1:0]               ack_hold_d;
+  logic      [NumFb-1:0][   NumFb-1:0] ahead_q;  // older lines on the txn that owe a CompAck
+  logic      [NumFb-1:0][   NumFb-1:0] ahead_d;
   gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_q;
   gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_d;
   logic      [NumFb-1:0][  NumTgt-1:0] dead_q;
@@ -189,7 +192,8 @@ module gl_mshr_fill
       fb_utag_o[f]    = utag_q[f];
       inst_grant_o[f] = inst_grant_q[f];
       grant_code_o[f] = grant_code_q[f];
-      ack_o[f]        = ack_q[f] & ~ack_hold_q[f];
+      ack_o[f]        = ack_q[f] & ~ack_hold_q[f] & ~(|ahead_q[f]);
+      owe_o[f]        = ack_q[f];
       fb_perm_o[f]    = perm_of(tgt_q[f], count_q[f]);
       txn_o[f]        = txn_q[f];
       count_o[f]      = count_q[f];
@@ -255,6 +259,15 @@ module gl_mshr_fill
   end
 
   // NEXT STATE
+  // lines on a txn whose CompAck is still owed after this cycle
+  function automatic logic [NumFb-1:0] owing_on(logic [IdxW-1:0] txn);
+    logic [NumFb-1:0] owing;
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      owing[f] = ack_q[f] && txn_q[f] == txn && !(ack_fire_i && ack_entry_i == FbIdxW'(f));
+    end
+    return owing;
+  endfunction
+
   logic [NumReq-1:0][NumFb-1:0] merge_to;
   logic [ NumFb-1:0]            perm_merge;  // a store or atomic target merges in this cycle
 
@@ -282,6 +295,7 @@ module gl_mshr_fill
     txn_d        = txn_q;
     ack_d        = ack_q;
     ack_hold_d   = ack_hold_q;
+    ahead_d      = ahead_q;
     tgt_d        = tgt_q;
     dead_d       = dead_q;
     count_d      = count_q;
@@ -322,7 +336,8 @@ module gl_mshr_fill
       err_d[beat_entry_i][beat_i]               = beat_error_i;
       if (beat_last_i) begin
         ack_d[beat_entry_i] = 1'b1;
-        st_d[beat_entry_i]  = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
+        ahead_d[beat_entry_i] = owing_on(beat_txn_i);
+        st_d[beat_entry_i] = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
         // A flag on one beat fails both halves, so that no load is answered OK after the
         // notice that the line was not installed.
         if (|err_d[beat_entry_i]) err_d[beat_entry_i] = '1;
@@ -345,6 +360,11 @@ module gl_mshr_fill
       inst_grant_d[alloc_entry_o] = MoesiI;
       ack_d[alloc_entry_o]        = 1'b1;
       ack_hold_d[alloc_entry_o]   = 1'b0;
+      ahead_d[alloc_entry_o]      = owing_on(void_txn_i);
+    end
+
+    if (ack_fire_i) begin
+      for (int unsigned f = 0; f < NumFb; f++) ahead_d[f][ack_entry_i] = 1'b0;
     end
 
     // Merges, one mux per slot. A merge is never covered by the registered kill, and it is
@@ -457,6 +477,7 @@ module gl_mshr_fill
       txn_q          <= '0;
       ack_q          <= '0;
       ack_hold_q     <= '0;
+      ahead_q        <= '0;
       done_q         <= '0;
       marked_q       <= '0;
       covering_q     <= 1'b0;
@@ -471,6 +492,7 @@ module gl_mshr_fill
       txn_q          <= txn_d;
       ack_q          <= ack_d;
       ack_hold_q     <= ack_hold_d;
+      ahead_q        <= ahead_d;
       done_q         <= done_d;
       marked_q       <= marked_d;
       covering_q     <= covering;
@@ -559,6 +581,20 @@ module gl_mshr_fill
   assert property (inst_done_i |-> st_q[inst_done_entry_i] == FbInst);
   a_ack_owed :
   assert property (ack_fire_i |-> ack_q[ack_entry_i] && !ack_hold_q[ack_entry_i]);
+  // a CompAck leaves only after the older ones on its txn, which owe theirs still
+  a_ack_oldest :
+  assert property (ack_fire_i |-> ahead_q[ack_entry_i] == '0);
+  logic [NumFb-1:0] ahead_stray;
+  always_comb begin
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      ahead_stray[f] = ahead_q[f] != '0 && !ack_q[f];
+      for (int unsigned g = 0; g < NumFb; g++) begin
+        if (ahead_q[f][g] && !(ack_q[g] && txn_q[g] == txn_q[f])) ahead_stray[f] = 1'b1;
+      end
+    end
+  end
+  a_ahead_owing :
+  assert property (ahead_stray == '0);
   // a held CompAck belongs to a line that still waits for its install
   logic [NumFb-1:0] hold_stray;
   always_comb begin

@@ -203,6 +203,7 @@ module gl_mshr_tb;
   bit    starve_mode;
   bit    grant_mode;
   bit    order_mode;
+  bit    prompt_mode;
   bit    issuing;
 
   // probabilities in percent
@@ -259,6 +260,7 @@ module gl_mshr_tb;
     miss_c     miss;
     bit        bogus;
     bit        unique_req;  // ReadUnique or converted upgrade
+    bit        stray;       // sent to an upgrade that waits for Comp
   } beat_t;
   beat_t beats    [$];
   beat_t dat_cur;
@@ -349,6 +351,8 @@ module gl_mshr_tb;
   int n_void_late;  // CompData beats after such a Comp, dropped
   int n_send_convert;  // upgrade converted before REQ and sent as ReadUnique
   int n_ack_behind;  // upgrade CompAck owed while an older fill on its txn holds its own
+  int n_ack_past_install;  // fill CompAck due on a txn whose older fill is still installing
+  int n_upgrade_data;  // CompData beats for an upgrade that waits for Comp, dropped
 
   // an upgrade converted while it waits for REQ, driven this cycle
   miss_c send_convert_miss;
@@ -488,6 +492,8 @@ module gl_mshr_tb;
       if (starve_mode) drive_store_retries();
       return;
     end
+    // one miss at a time, so each takes the MSHR, and the txn, of the fill before it
+    if (prompt_mode && (mshr_used != 0 || pend_fifo.size() != 0)) return;
 
     // loads, retried ones first in the stream and starvation runs
     for (int p = 0; p < NumPipes; p++) begin
@@ -591,10 +597,15 @@ module gl_mshr_tb;
         dat_cur  = beats[pick];
         dat_busy = 1'b1;
         beats.delete(pick);
-        // a bad beat must still name no waiting MSHR when it goes out
-        if (dat_cur.bogus && dat_cur.txn < NumMshr && by_txn[dat_cur.txn] != null &&
-            !by_txn[dat_cur.txn].voided)
+        // A bad beat must still name no waiting MSHR when it goes out. A stray beat keeps its
+        // upgrade's txn while that upgrade still waits for Comp.
+        if (dat_cur.stray && by_txn[dat_cur.txn] == dat_cur.miss && dat_cur.miss.upgrade &&
+            !dat_cur.miss.granted) begin
+          n_upgrade_data++;
+        end else if (dat_cur.bogus && dat_cur.txn < NumMshr && by_txn[dat_cur.txn] != null &&
+                     !by_txn[dat_cur.txn].voided) begin
           dat_cur.txn = dat_cur.txn | 16;
+        end
       end
     end
     if (dat_busy) begin
@@ -686,6 +697,7 @@ module gl_mshr_tb;
       b.grant = MoesiS;
       b.miss  = null;
       b.bogus = 1'b1;
+      b.stray = 1'b0;
       beats.push_back(b);
     end
     if (inject_mode && !comp_valid && chance(1)) begin
@@ -1084,6 +1096,7 @@ module gl_mshr_tb;
       b.due = k == 0 ? first_due : last_due;
       b.miss = m;
       b.bogus = 1'b0;
+      b.stray = 1'b0;
       // both beats fail, or only the second one
       b.error = err_kind < 6 || (err_kind < 9 && k == 1);
       b.grant = grant;
@@ -1137,25 +1150,38 @@ module gl_mshr_tb;
       // converted while it was shown on REQ, so the home answers with CompData
       schedule_fill(m, 1'b1);
     end else if (m.op == ReqUpgrade) begin
-      int choice;
       n_upgrades++;
-      choice = urand(0, 99);
-      if (choice < 65) begin
+      if (chance(65)) begin
         comp_t c;
         c.txn   = index;
         c.due   = cyc + urand(2, 30);
         c.bogus = 1'b0;
+        c.voids = 1'b0;
         comps.push_back(c);
-      end else begin
-        if (choice < 90) begin
-          convert_t v;
-          v.index = index;
-          v.due   = cyc + urand(1, 4);
-          v.miss  = m;
-          converts.push_back(v);
+        // a faulty home's CompData for the upgrade, ahead of its Comp
+        if (inject_mode && chance(30)) begin
+          for (int k = 0; k < 2; k++) begin
+            beat_t b;
+            b.txn        = index;
+            b.beat       = k;
+            b.due        = cyc + urand(1, 3);
+            b.error      = chance(50);
+            b.grant      = MoesiM;
+            b.miss       = m;
+            b.bogus      = 1'b1;
+            b.stray      = 1'b1;
+            b.unique_req = 1'b1;
+            beats.push_back(b);
+          end
         end
-        schedule_fill(m, 1'b1);
-        foreach (beats[k]) if (beats[k].miss == m) beats[k].due = beats[k].due + 6;
+      end else begin
+        // A snoop converts the upgrade, and the home answers with CompData only after its
+        // SnpResp, so the fill is scheduled once the convert is applied.
+        convert_t v;
+        v.index = index;
+        v.due   = cyc + urand(1, 4);
+        v.miss  = m;
+        converts.push_back(v);
       end
     end else begin
       schedule_fill(m, 1'b0);
@@ -1176,7 +1202,7 @@ module gl_mshr_tb;
     if (dat_cur.bogus) begin
       proto_expect = 1'b1;
       n_injected++;
-      if (dat_cur.miss != null) n_void_late++;
+      if (dat_cur.miss != null && !dat_cur.stray) n_void_late++;
       return;
     end
     m = dat_cur.miss;
@@ -1219,7 +1245,7 @@ module gl_mshr_tb;
       mshr_used--;
       frees++;
       m.ack_held = m.error == 2'b00 && (m.stores.size() != 0 || m.amo);
-      fill_ack_owed[m.txn].push_back(m);
+      owe_ack(m, m.txn);
       n_fills++;
       if (cyc >= StreamStart && cyc < StreamEnd) window_fills++;
       if (m.error != 2'b00) begin
@@ -1281,7 +1307,7 @@ module gl_mshr_tb;
       by_txn[i] = null;
       mshr_used--;
       m.ack_held = 1'b0;
-      fill_ack_owed[i].push_back(m);
+      owe_ack(m, i);
       m.beats      = 2'b11;
       m.error      = 2'b11;
       m.wake_cycle = cyc - 1;
@@ -1351,6 +1377,7 @@ module gl_mshr_tb;
     d.index = int'(inst.index);
     d.due = cyc + (stream_mode ? 1 : urand(1, 6));
     if (order_mode && inst.kind == InstFill && m.ack_held) d.due = cyc + urand(20, 60);
+    if (prompt_mode && inst.kind == InstFill && chance(60)) d.due = cyc + urand(20, 60);
     d.miss = m;
     dones.push_back(d);
   endtask
@@ -1368,6 +1395,8 @@ module gl_mshr_tb;
           active.delete(m.line);
         end else begin
           upg_ack_owed[m.txn] = m;
+          m.ack_cycle = cyc;
+          m.ack_passed = 0;
           foreach (fill_ack_owed[m.txn][j]) begin
             if (ack_waits(fill_ack_owed[m.txn][j])) begin
               n_ack_behind++;
@@ -1385,6 +1414,53 @@ module gl_mshr_tb;
   function automatic bit ack_waits(miss_c m);
     return m.ack_held && (m.wake_cycle < 0 || m.wake_cycle >= cyc);
   endfunction
+
+  // A fill's CompAck joins the owed ones of its txn. One whose older fill on the txn has sent
+  // its CompAck but is still installing is counted, since it must not wait for that install.
+  task automatic owe_ack(miss_c m, int txn);
+    m.ack_cycle  = cyc;
+    m.ack_passed = 0;
+    if (fill_ack_owed[txn].size() == 0) begin
+      foreach (active[line]) begin
+        if (active[line] != m && active[line].phase == PhFill && active[line].txn == txn) begin
+          n_ack_past_install++;
+          break;
+        end
+      end
+    end
+    fill_ack_owed[txn].push_back(m);
+  endtask
+
+  // The CompAck that may leave first on a txn, owed since an earlier cycle: the oldest fill's
+  // unless its install holds it, and the upgrade's once no fill on the txn owes one.
+  function automatic miss_c ack_due(int txn);
+    if (fill_ack_owed[txn].size() != 0) begin
+      miss_c m;
+      m = fill_ack_owed[txn][0];
+      if (m.ack_cycle < cyc && !ack_waits(m)) return m;
+      return null;
+    end
+    if (upg_ack_owed[txn] != null && upg_ack_owed[txn].ack_cycle < cyc) return upg_ack_owed[txn];
+    return null;
+  endfunction
+
+  // A CompAck that is due is offered, and it leaves before more than one round of the others.
+  task automatic check_ack_due();
+    bit any_due;
+    any_due = 1'b0;
+    for (int t = 0; t < NumMshr; t++) begin
+      miss_c m;
+      m = ack_due(t);
+      if (m == null) continue;
+      any_due = 1'b1;
+      if (ack_valid && !ack_stop && int'(ack_flit.id) != t) begin
+        m.ack_passed++;
+        if (m.ack_passed > NumFb + NumMshr)
+          fail($sformatf("CompAck due on txn %0d since cycle %0d is passed over", t, m.ack_cycle));
+      end
+    end
+    if (any_due && !ack_valid) fail("a CompAck is due and none is offered");
+  endtask
 
   // The home gives a CompAck to the oldest open transaction on its txn, so the fills owed
   // one are taken in order and before the upgrade that reused the MSHR.
@@ -1433,7 +1509,8 @@ module gl_mshr_tb;
     end
     foreach (converts[k]) begin
       if (converts[k].index == int'(upg_convert_index) && converts[k].due <= cyc) begin
-        if (by_txn[converts[k].index] != null) by_txn[converts[k].index].upgrade = 1'b0;
+        converts[k].miss.upgrade = 1'b0;
+        schedule_fill(converts[k].miss, 1'b1);
         converts.delete(k);
         break;
       end
@@ -1685,6 +1762,7 @@ module gl_mshr_tb;
     check_comp();
     check_inst();
     apply_done();
+    check_ack_due();
     check_ack();
     apply_convert();
     record_mark((fill_valid & ~fill_stop) != '0, dat_valid && !dat_stop);
@@ -1753,6 +1831,7 @@ module gl_mshr_tb;
     kill_mode   = test == "kill";
     starve_mode = test == "starve";
     order_mode  = test == "ack_order";
+    prompt_mode = test == "ack_prompt";
     p_issue     = 60;
     p_perm      = 12;
     p_upgrade   = 30;
@@ -1816,6 +1895,16 @@ module gl_mshr_tb;
       p_upgrade = 60;
       lat_min   = 3;
       lat_max   = 20;
+    end
+    // One miss at a time with short fills and many long installs, so the next miss takes the
+    // same txn while the fill before it still installs, most of them with loads only.
+    if (prompt_mode) begin
+      p_issue   = 50;
+      p_perm    = 10;
+      p_hot     = 30;
+      p_upgrade = 40;
+      lat_min   = 3;
+      lat_max   = 15;
     end
     if (stream_mode) run_cycles = StreamEnd + 200;
     // Each store ahead in retry order takes the entries freed in one round of fills, and a
@@ -1911,9 +2000,13 @@ module gl_mshr_tb;
         n_upgrade_refused, n_unique_queued, n_loads_held, n_held_perm_taken, n_hold_lapsed);
     if (test == "upgrade_full" && (n_upgrade_refused == 0 || n_unique_queued == 0))
       fail("Upgrade run missed one of its cases");
-    $display("upgrade CompAcks owed behind a fill's held CompAck %0d", n_ack_behind);
+    $display(
+        "upgrade CompAcks owed behind a fill's held CompAck %0d, fill CompAcks owed while an older fill on the txn installs %0d",
+        n_ack_behind, n_ack_past_install);
     if (order_mode && n_ack_behind == 0)
       fail("CompAck order run never had an upgrade behind a held fill");
+    if (prompt_mode && n_ack_past_install == 0)
+      fail("CompAck run never owed one while an older fill on its txn installed");
     if (grant_mode) begin
       $display(
           "bad grants taken: M to ReadShared %0d, S to ReadUnique %0d, S to a converted upgrade %0d, I, O or unused %0d",
@@ -1942,9 +2035,11 @@ module gl_mshr_tb;
         fail("grant run never sent a bad grant with the error flag");
     end
     if (inject_mode) begin
-      $display("Comp for a read %0d, late CompData beats after it %0d",
-               n_void_shared + n_void_unique + n_void_convert, n_void_late);
-      if (n_void_shared + n_void_unique + n_void_convert == 0 || n_void_late == 0)
+      $display(
+          "Comp for a read %0d, late CompData beats after it %0d, CompData beats for an upgrade that waits for Comp %0d",
+          n_void_shared + n_void_unique + n_void_convert, n_void_late, n_upgrade_data);
+      if (n_void_shared + n_void_unique + n_void_convert == 0 || n_void_late == 0 ||
+          n_upgrade_data == 0)
         fail("error-injection run missed one of its cases");
     end
     if (starve_mode) begin

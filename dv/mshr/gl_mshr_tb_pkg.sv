@@ -57,6 +57,8 @@ package gl_mshr_tb_pkg;
     logic                   voided;  // read answered by Comp, list not yet handed over
     int                     void_cycle;
     logic                   ack_held;  // CompAck waits for the install
+    int                     ack_cycle;  // cycle the CompAck became owed
+    int                     ack_passed;  // other CompAcks sent while this one was due
   endclass
 
   // home data of one fetch of a line
