@@ -95,6 +95,9 @@ module gl_formal_mshr
   logic                                          dat_valid;
   gl_dat_in_flit_t                               dat_flit;
   logic                                          dat_stop;
+  logic                                          dat_err_valid;
+  logic             [    TxnW-1:0]               dat_err_txn;
+  logic                                          dat_err_beat;
   logic                                          comp_valid;
   gl_rsp_in_flit_t                               comp_flit;
   logic                                          comp_stop;
@@ -158,6 +161,9 @@ module gl_formal_mshr
     .dat_valid_i        (dat_valid),
     .dat_flit_i         (dat_flit),
     .dat_stop_o         (dat_stop),
+    .dat_err_valid_i    (dat_err_valid),
+    .dat_err_txn_i      (dat_err_txn),
+    .dat_err_beat_i     (dat_err_beat),
     .comp_valid_i       (comp_valid),
     .comp_flit_i        (comp_flit),
     .comp_stop_o        (comp_stop),
@@ -261,6 +267,11 @@ module gl_formal_mshr
 
   assign dat_fire  = dat_valid & ~dat_stop;
   assign dat_index = dat_flit.txn[IdxW-1:0];
+
+  // The fabric port reports a flagged beat in the first cycle the beat can reach the unit.
+  assign dat_err_valid = dat_valid && !u_dat_source.held_q && dat_flit.error;
+  assign dat_err_txn   = dat_flit.txn;
+  assign dat_err_beat  = dat_flit.beat;
 
   always_comb begin
     comp_index = stim_i[AtComp+:IdxW];

@@ -37,6 +37,10 @@ module gl_fab
   output dat_in_flit_t mshr_dat_o,
   input  logic         mshr_dat_stop_i,
 
+  output logic            mshr_dat_err_valid_o,  // a flagged beat was accepted last cycle
+  output logic [TxnW-1:0] mshr_dat_err_txn_o,
+  output logic            mshr_dat_err_beat_o,
+
   // STATE PIPE
   input logic coh_req_valid_i,
   input req_flit_t coh_req_i,
@@ -391,6 +395,32 @@ module gl_fab
   assign mshr_dat_o       = dat_buf;
   assign dat_buf_stop     = mshr_dat_stop_i;
 
+  // DAT IN ERROR REPORT
+  // A beat with the error flag is reported as it enters the receive buffer, so the MSHRs
+  // see the failure however long the beat waits behind a first beat that has no fill buffer
+  // line.
+  logic            dat_err_valid_q;
+  logic [TxnW-1:0] dat_err_txn_q;
+  logic            dat_err_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_err_valid_q <= 1'b0;
+      dat_err_txn_q   <= '0;
+      dat_err_beat_q  <= 1'b0;
+    end else begin
+      dat_err_valid_q <= dat_rx_valid && dat_in_flit_i.error;
+      if (dat_rx_valid) begin
+        dat_err_txn_q  <= dat_in_flit_i.txn;
+        dat_err_beat_q <= dat_in_flit_i.beat;
+      end
+    end
+  end
+
+  assign mshr_dat_err_valid_o = dat_err_valid_q;
+  assign mshr_dat_err_txn_o   = dat_err_txn_q;
+  assign mshr_dat_err_beat_o  = dat_err_beat_q;
+
   // PROTOCOL ERROR
   // A pulse in each cycle that drops a flit. The register file keeps the
   // sticky bit, and a held level would set it again after every clear.
@@ -503,6 +533,16 @@ module gl_fab
 
   a_comp_op :
   assert property (disable iff (!rst_ni) mshr_comp_valid_o |-> mshr_comp_o.op == RspComp);
+
+  // every accepted beat with the error flag is reported in the next cycle, and no other
+  a_dat_err_report :
+  assert property (disable iff (!rst_ni) dat_rx_valid |=> mshr_dat_err_valid_o == $past(
+      dat_in_flit_i.error
+  ) && mshr_dat_err_txn_o == $past(
+      dat_in_flit_i.txn
+  ));
+  a_dat_err_accepted :
+  assert property (disable iff (!rst_ni) !dat_rx_valid |=> !mshr_dat_err_valid_o);
 
   a_wb_op :
   assert property (disable iff (!rst_ni) coh_wb_valid_o |-> coh_wb_o.op inside {RspWbGo, RspWbStale});

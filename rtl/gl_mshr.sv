@@ -51,6 +51,11 @@ module gl_mshr
   input  gl_dat_in_flit_t dat_flit_i,
   output logic            dat_stop_o,
 
+  // DAT IN ERROR REPORT
+  input logic            dat_err_valid_i,  // the port accepted a flagged beat last cycle
+  input logic [TxnW-1:0] dat_err_txn_i,
+  input logic            dat_err_beat_i,
+
   // COMP IN
   input  logic            comp_valid_i,
   input  gl_rsp_in_flit_t comp_flit_i,
@@ -110,6 +115,7 @@ module gl_mshr
   localparam int unsigned PendIdxW = $clog2(NumPend);
   localparam int unsigned PendCntW = $clog2(NumPend + 1);
   localparam int unsigned FbIdxW = $clog2(NumFb);
+  localparam int unsigned StIdxW = $clog2(NumSt);
   localparam int unsigned NumHand = NumFb + NumMshr;  // install and CompAck candidates
   localparam int unsigned PickW = NumHand;
   localparam int unsigned PickIdxW = $clog2(PickW);
@@ -209,6 +215,7 @@ module gl_mshr
   logic         [ NumMshr-1:0]               mshr_granted;
   logic         [ NumMshr-1:0]               mshr_acking;
   logic         [ NumMshr-1:0]               mshr_void;
+  logic         [ NumMshr-1:0]               mshr_failing;  // a flagged beat was reported
   logic         [ NumMshr-1:0]               mshr_has_fb;
   logic         [ NumMshr-1:0][  FbIdxW-1:0] mshr_fb;
   logic         [ NumMshr-1:0][NumBeats-1:0] mshr_beat;
@@ -235,6 +242,7 @@ module gl_mshr
   logic         [   NumFb-1:0][         2:0] fb_grant_code;
   logic         [  FbIdxW-1:0]               fb_alloc_index;
   logic                                      fill_failed;
+  logic         [   NumFb-1:0]               fb_open_live;  // open and its read not failing
   logic         [   NumSt-1:0]               fill_wake;
   logic         [   NumSt-1:0]               fill_wake_err;
   logic                                      fill_amo_wake;
@@ -277,7 +285,7 @@ module gl_mshr
     .pend_used_i   (pend_used),
     .pend_claim_i  (pend_claim),
     .fb_valid_i    (fb_seen),
-    .fb_open_i     (fb_open),
+    .fb_open_i     (fb_open_live),
     .fb_line_i     (fb_line_o),
     .fb_count_i    (fb_count),
     .perm_skip_fb_i(perm_skip_fb),
@@ -336,6 +344,46 @@ module gl_mshr
     dat_needs_fb = dat_expected && !mshr_has_fb[dat_index];
     dat_last = dat_expected && mshr_beat[dat_index][!dat_beat];
     dat_fb = dat_needs_fb ? fb_alloc_index : mshr_fb[dat_index];
+  end
+
+  // FILL ERROR REPORT
+  // A read fails as soon as the fabric port reports a flagged beat of its CompData, however
+  // long that beat waits in DAT in. Its stores are woken with the error at once, with a store
+  // that merges in this cycle, and from the next cycle it takes no target.
+  logic [ IdxW-1:0] report_index;
+  logic             report_hit;
+  logic [NumSt-1:0] drop_entry_st;  // stores listed in the MSHR
+  logic [NumSt-1:0] drop_fill_st;  // stores listed in its open fill buffer line
+  logic [NumSt-1:0] drop_merge_st;
+  logic [NumSt-1:0] drop_st;
+  logic             beat_failing;  // the read of this beat has failed
+
+  assign report_index = dat_err_txn_i[IdxW-1:0];
+  assign report_hit = dat_err_valid_i && dat_err_txn_i[TxnW-1:IdxW] == '0 &&
+      32'(report_index) < NumMshr && mshr_wait_data[report_index] &&
+      !mshr_beat[report_index][dat_err_beat_i] && !mshr_failing[report_index];
+  assign beat_failing = mshr_failing[dat_index] || (report_hit && report_index == dat_index);
+
+  always_comb begin
+    logic merge_here;
+    if (mshr_has_fb[report_index]) begin
+      merge_here = to_fb[NumPipes] && FbIdxW'(to_index[NumPipes]) == mshr_fb[report_index];
+    end else begin
+      merge_here = to_mshr[NumPipes] && to_index[NumPipes] == report_index;
+    end
+    drop_merge_st = '0;
+    if (report_hit && merge_here && req_tgt[NumPipes].kind == TgtStore &&
+        32'(req_tgt[NumPipes].id) < NumSt) begin
+      drop_merge_st[req_tgt[NumPipes].id[StIdxW-1:0]] = 1'b1;
+    end
+    drop_st = drop_entry_st | drop_fill_st | drop_merge_st;
+  end
+
+  // open lines of reads not failing
+  always_comb begin
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      fb_open_live[f] = fb_open[f] && !mshr_failing[fb_txn[f]];
+    end
   end
 
   // VOIDED READS
@@ -416,7 +464,8 @@ module gl_mshr
     known = comp_valid_i && comp_flit_i.op == RspComp && comp_flit_i.txn[TxnW-1:IdxW] == '0 &&
         32'(index) < NumMshr && !mshr_has_fb[index];
     comp_take = known && mshr_wait_comp[index];
-    comp_void = known && mshr_wait_data[index] && !(dat_take && dat_index == index);
+    comp_void = known && mshr_wait_data[index] && !(dat_take && dat_index == index) &&
+        !mshr_failing[index] && !(report_hit && report_index == index);
     comp_bad = comp_valid_i && !comp_take && !comp_void;
   end
 
@@ -580,6 +629,10 @@ module gl_mshr
     .inst_done_taken_i  (inst_done_taken_i),
     .ack_free_i         (ack_free),
     .ack_free_index_i   (ack_free_index),
+    .fail_i             (report_hit),
+    .fail_index_i       (report_index),
+    .failing_o          (mshr_failing),
+    .fail_st_o          (drop_entry_st),
     .free_o             (mshr_free),
     .busy_o             (mshr_busy),
     .open_o             (mshr_open),
@@ -633,9 +686,13 @@ module gl_mshr
     .beat_grant_i     (dat_grant),
     .beat_grant_code_i(dat_flit_i.grant),
     .beat_error_i     (dat_flit_i.error),
+    .beat_failing_i   (beat_failing),
     .beat_data_i      (dat_flit_i.data),
     .alloc_entry_o    (fb_alloc_index),
     .line_failed_o    (fill_failed),
+    .drop_i           (report_hit && mshr_has_fb[report_index]),
+    .drop_entry_i     (mshr_fb[report_index]),
+    .drop_st_o        (drop_fill_st),
     .void_valid_i     (void_take),
     .void_txn_i       (void_index),
     .merge_i          (to_fb),
@@ -685,12 +742,14 @@ module gl_mshr
   // WAKES AND ERRORS
   always_comb begin
     st_wake_d       = fill_wake | upgrade_wake;
-    st_wake_err_d   = fill_wake_err;
+    st_wake_err_d   = fill_wake_err | drop_st;
     amo_wake_d      = fill_amo_wake || upgrade_amo_wake;
     amo_wake_err_d  = fill_amo_wake_err;
-    err_fill_d      = fill_failed;
-    err_fill_line_d = fill_failed ? mshr_line[dat_index] : err_fill_line_q;
-    err_proto_d     = (dat_fire && !dat_expected) || grant_fault || comp_void || comp_bad;
+    err_fill_d      = report_hit || (fill_failed && !beat_failing);
+    err_fill_line_d = err_fill_line_q;
+    if (report_hit) err_fill_line_d = mshr_line[report_index];
+    else if (fill_failed) err_fill_line_d = mshr_line[dat_index];
+    err_proto_d = (dat_fire && !dat_expected) || grant_fault || comp_void || comp_bad;
   end
 
   // REGISTERS

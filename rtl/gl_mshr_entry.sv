@@ -60,6 +60,8 @@ module gl_mshr_entry
   input logic              inst_done_taken_i,    // and its store or atomic granted
   input logic              ack_free_i,           // upgrade CompAck sent
   input logic [  IdxW-1:0] ack_free_index_i,
+  input logic              fail_i,               // a flagged beat reported for a read
+  input logic [  IdxW-1:0] fail_index_i,
 
   // MSHR STATUS
   output logic       [NumMshr-1:0]               free_o,
@@ -72,6 +74,7 @@ module gl_mshr_entry
   output logic       [NumMshr-1:0]               granted_o,    // upgrade install not taken
   output logic       [NumMshr-1:0]               acking_o,     // CompAck not yet sent
   output logic       [NumMshr-1:0]               void_o,       // waits for a fill buffer line
+  output logic       [NumMshr-1:0]               failing_o,    // takes no target
   output logic       [NumMshr-1:0]               has_fb_o,
   output logic       [NumMshr-1:0][  FbIdxW-1:0] fb_o,
   output logic       [NumMshr-1:0][NumBeats-1:0] beat_o,
@@ -82,6 +85,9 @@ module gl_mshr_entry
 
   // STORE OR ATOMIC TARGET OF EACH MSHR
   output gl_perm_tgt_t [NumMshr-1:0] perm_o,
+
+  // STORES OF A FAILING READ WHOSE LIST IS STILL HERE
+  output logic [NumSt-1:0] fail_st_o,
 
   // PENDING-MISS QUEUE STATUS
   output logic [ NumPend-1:0]            pend_valid_o,
@@ -168,6 +174,8 @@ module gl_mshr_entry
   logic        [ NumMshr-1:0][  FbIdxW-1:0] fb_d;
   logic        [ NumMshr-1:0][NumBeats-1:0] beat_q;
   logic        [ NumMshr-1:0][NumBeats-1:0] beat_d;
+  logic        [ NumMshr-1:0]               fail_q;
+  logic        [ NumMshr-1:0]               fail_d;
 
   miss_t       [ NumPend-1:0]               pend_q;
   miss_t       [ NumPend-1:0]               pend_d;
@@ -203,7 +211,7 @@ module gl_mshr_entry
       free_o[i] = state_q[i] == MsFree;
       busy_o[i] = !free_o[i];
       open_o[i]       = state_q[i] == MsSend || state_q[i] == MsComp ||
-          (state_q[i] == MsData && !has_fb_q[i]);
+          (state_q[i] == MsData && !has_fb_q[i] && !fail_q[i]);
       upgrade_o[i] = busy_o[i] && miss_q[i].upgrade;
       sending_o[i] = state_q[i] == MsSend;
       wait_data_o[i] = state_q[i] == MsData;
@@ -211,6 +219,7 @@ module gl_mshr_entry
       granted_o[i] = state_q[i] == MsGrant;
       acking_o[i] = state_q[i] == MsAck;
       void_o[i] = state_q[i] == MsVoid;
+      failing_o[i] = fail_q[i];
       line_o[i] = miss_q[i].line;
       op_o[i] = miss_q[i].op;
       crit_beat_o[i] = miss_q[i].list.tgt[0].kind == TgtLoad && miss_q[i].list.tgt[0].offset[OffW-1];
@@ -374,6 +383,9 @@ module gl_mshr_entry
         has_fb_d[i] = 1'b0;
         beat_d[i]   = '0;
       end
+
+      // the mark lasts while the read waits for its beats
+      fail_d[i] = (fail_q[i] || (fail_i && fail_index_i == IdxW'(i))) && state_d[i] == MsData;
     end
   end
 
@@ -397,6 +409,23 @@ module gl_mshr_entry
     beat_dead_o  = beat_list.dead;
     beat_count_o = beat_list.count;
   end
+
+  // FAILING READ WAKES
+  // The stores of a read marked failing before its first beat are listed here. Merges of
+  // this cycle are added by the parent.
+  function automatic logic [NumSt-1:0] stores_of(gl_tgt_t [NumTgt-1:0] tgt, logic [CntW-1:0] count);
+    logic [NumSt-1:0] stores;
+    stores = '0;
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      if (t < 32'(count) && tgt[t].kind == TgtStore && 32'(tgt[t].id) < NumSt)
+        stores[tgt[t].id[StIdxW-1:0]] = 1'b1;
+    end
+    return stores;
+  endfunction
+
+  assign fail_st_o = fail_i && !has_fb_q[fail_index_i] ? stores_of(
+      miss_q[fail_index_i].list.tgt, miss_q[fail_index_i].list.count
+  ) : '0;
 
   // UPGRADE WAKES
   // Stores and the atomic on an upgrade wake once M is written.
@@ -428,6 +457,7 @@ module gl_mshr_entry
       has_fb_q    <= '0;
       fb_q        <= '0;
       beat_q      <= '0;
+      fail_q      <= '0;
       pend_head_q <= '0;
       pend_used_q <= '0;
     end else begin
@@ -435,6 +465,7 @@ module gl_mshr_entry
       has_fb_q    <= has_fb_d;
       fb_q        <= fb_d;
       beat_q      <= beat_d;
+      fail_q      <= fail_d;
       pend_head_q <= pend_head_d;
       pend_used_q <= pend_used_d;
     end
@@ -477,6 +508,21 @@ module gl_mshr_entry
   // an Upgrade never waits in the queue, out of the state pipe's view
   a_pend_no_upgrade :
   assert property (!pend_upgrade);
+  // a failing mark belongs to a read that waits for its beats and takes no target
+  logic [NumMshr-1:0] fail_stray;
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      fail_stray[i] = fail_q[i] && (state_q[i] != MsData || miss_q[i].upgrade);
+    end
+  end
+  a_fail_reading :
+  assert property (fail_stray == '0);
+  for (genvar r = 0; r < NumReq; r++) begin : g_fail_merge
+    a_fail_no_merge :
+    assert property (to_mshr_i[r] && !to_fresh_i[r] |-> !fail_q[to_index_i[r]]);
+  end
+  a_fail_from_read :
+  assert property (fail_i |-> state_q[fail_index_i] == MsData && !fail_q[fail_index_i]);
   // only a read or a converted upgrade takes beats
   a_beat_for_read :
   assert property (dat_take_i |-> state_q[dat_index_i] == MsData && !miss_q[dat_index_i].upgrade);

@@ -31,9 +31,15 @@ module gl_mshr_fill
   input  gl_moesi_e              beat_grant_i,
   input  logic      [       2:0] beat_grant_code_i,
   input  logic                   beat_error_i,
+  input  logic                   beat_failing_i,     // its read had a flagged beat reported
   input  logic      [ BeatW-1:0] beat_data_i,
   output logic      [FbIdxW-1:0] alloc_entry_o,
   output logic                   line_failed_o,      // this last beat ends a failed fill
+
+  // STORES OF A FAILING READ, FROM ITS OPEN LINE
+  input  logic              drop_i,
+  input  logic [FbIdxW-1:0] drop_entry_i,
+  output logic [ NumSt-1:0] drop_st_o,
 
   // READ ANSWERED BY COMP, NO DATA
   input logic            void_valid_i,  // takes the entry at alloc_entry_o
@@ -335,12 +341,14 @@ module gl_mshr_fill
       beat_d[beat_entry_i][beat_i]              = 1'b1;
       err_d[beat_entry_i][beat_i]               = beat_error_i;
       if (beat_last_i) begin
-        ack_d[beat_entry_i] = 1'b1;
+        ack_d[beat_entry_i]   = 1'b1;
         ahead_d[beat_entry_i] = owing_on(beat_txn_i);
-        st_d[beat_entry_i] = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
         // A flag on one beat fails both halves, so that no load is answered OK after the
-        // notice that the line was not installed.
+        // notice that the line was not installed. A read marked failing fails whatever it
+        // takes, since its stores are already dropped.
+        if (beat_failing_i) err_d[beat_entry_i] = '1;
         if (|err_d[beat_entry_i]) err_d[beat_entry_i] = '1;
+        st_d[beat_entry_i] = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
       end
     end
 
@@ -424,7 +432,9 @@ module gl_mshr_fill
   // WAKES
   // A failed line wakes its stores and atomic with the error in the cycle after its last
   // beat, from the registered list, so that targets merged with that beat are included.
+  // The stores of a read marked failing were woken at the mark, and only its atomic is left.
   logic              failed_q;
+  logic              failed_dropped_q;
   logic [FbIdxW-1:0] failed_entry_q;
   logic              void_q;
   logic [FbIdxW-1:0] void_entry_q;
@@ -460,42 +470,46 @@ module gl_mshr_fill
     void_wake = void_q ? wakes_of(tgt_q[void_entry_q], count_q[void_entry_q]) : '0;
     st_wake_o = done_wake.st | void_wake.st;
     amo_wake_o = done_wake.amo | void_wake.amo;
-    st_wake_err_o = failed_wake.st;
+    st_wake_err_o = failed_dropped_q ? '0 : failed_wake.st;
     amo_wake_err_o = failed_wake.amo;
   end
+
+  assign drop_st_o = drop_i ? wakes_of(tgt_q[drop_entry_i], count_q[drop_entry_i]).st : '0;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned f = 0; f < NumFb; f++) st_q[f] <= FbFree;
-      failed_q       <= 1'b0;
-      failed_entry_q <= '0;
-      void_q         <= 1'b0;
-      void_entry_q   <= '0;
-      beat_q         <= '0;
-      err_q          <= '0;
-      txn_q          <= '0;
-      ack_q          <= '0;
-      ack_hold_q     <= '0;
-      ahead_q        <= '0;
-      done_q         <= '0;
-      marked_q       <= '0;
-      covering_q     <= 1'b0;
+      failed_q         <= 1'b0;
+      failed_dropped_q <= 1'b0;
+      failed_entry_q   <= '0;
+      void_q           <= 1'b0;
+      void_entry_q     <= '0;
+      beat_q           <= '0;
+      err_q            <= '0;
+      txn_q            <= '0;
+      ack_q            <= '0;
+      ack_hold_q       <= '0;
+      ahead_q          <= '0;
+      done_q           <= '0;
+      marked_q         <= '0;
+      covering_q       <= 1'b0;
     end else begin
-      st_q           <= st_d;
-      failed_q       <= line_failed_o;
-      failed_entry_q <= beat_entry_i;
-      void_q         <= void_valid_i;
-      void_entry_q   <= alloc_entry_o;
-      beat_q         <= beat_d;
-      err_q          <= err_d;
-      txn_q          <= txn_d;
-      ack_q          <= ack_d;
-      ack_hold_q     <= ack_hold_d;
-      ahead_q        <= ahead_d;
-      done_q         <= done_d;
-      marked_q       <= marked_d;
-      covering_q     <= covering;
+      st_q             <= st_d;
+      failed_q         <= line_failed_o;
+      failed_dropped_q <= beat_failing_i;
+      failed_entry_q   <= beat_entry_i;
+      void_q           <= void_valid_i;
+      void_entry_q     <= alloc_entry_o;
+      beat_q           <= beat_d;
+      err_q            <= err_d;
+      txn_q            <= txn_d;
+      ack_q            <= ack_d;
+      ack_hold_q       <= ack_hold_d;
+      ahead_q          <= ahead_d;
+      done_q           <= done_d;
+      marked_q         <= marked_d;
+      covering_q       <= covering;
     end
   end
 
@@ -604,6 +618,9 @@ module gl_mshr_fill
   end
   a_ack_hold_installing :
   assert property (hold_stray == '0);
+  // a drop reads an open line of a read that waits for its last beat
+  a_drop_open :
+  assert property (drop_i |-> st_q[drop_entry_i] == FbOpen);
   // the failed entry still holds its list when the wake reads it
   a_failed_held :
   assert property (failed_q |-> st_q[failed_entry_q] == FbDrain && ack_q[failed_entry_q]);

@@ -33,117 +33,123 @@ module gl_fab_tb;
   always #5 clk = ~clk;
 
   // DUT SIGNALS
-  logic                   link_up;
-  logic                   proto_err;
+  logic                        link_up;
+  logic                        proto_err;
 
-  logic                   mshr_req_valid;
-  gl_req_flit_t           mshr_req;
-  logic                   mshr_req_stop;
-  logic                   mshr_ack_valid;
-  gl_rsp_out_flit_t       mshr_ack;
-  logic                   mshr_ack_stop;
-  logic                   mshr_comp_valid;
-  gl_rsp_in_flit_t        mshr_comp;
-  logic                   mshr_comp_stop;
-  logic                   mshr_dat_valid;
-  gl_dat_in_flit_t        mshr_dat;
-  logic                   mshr_dat_stop;
+  logic                        mshr_req_valid;
+  gl_req_flit_t                mshr_req;
+  logic                        mshr_req_stop;
+  logic                        mshr_ack_valid;
+  gl_rsp_out_flit_t            mshr_ack;
+  logic                        mshr_ack_stop;
+  logic                        mshr_comp_valid;
+  gl_rsp_in_flit_t             mshr_comp;
+  logic                        mshr_comp_stop;
+  logic                        mshr_dat_valid;
+  gl_dat_in_flit_t             mshr_dat;
+  logic                        mshr_dat_stop;
+  logic                        mshr_dat_err_valid;
+  logic             [TxnW-1:0] mshr_dat_err_txn;
+  logic                        mshr_dat_err_beat;
 
-  logic                   coh_req_valid;
-  gl_req_flit_t           coh_req;
-  logic                   coh_req_stop;
-  logic             [2:0] coh_req_count;
-  logic                   coh_rsp_valid;
-  gl_rsp_out_flit_t       coh_rsp;
-  logic                   coh_rsp_stop;
-  logic                   coh_dat_valid;
-  gl_dat_out_flit_t       coh_dat;
-  logic                   coh_dat_stop;
-  logic                   coh_snp_valid;
-  gl_snp_flit_t           coh_snp;
-  logic                   coh_snp_stop;
-  logic                   coh_wb_valid;
-  gl_rsp_in_flit_t        coh_wb;
-  logic                   coh_wb_stop;
+  logic                        coh_req_valid;
+  gl_req_flit_t                coh_req;
+  logic                        coh_req_stop;
+  logic             [     2:0] coh_req_count;
+  logic                        coh_rsp_valid;
+  gl_rsp_out_flit_t            coh_rsp;
+  logic                        coh_rsp_stop;
+  logic                        coh_dat_valid;
+  gl_dat_out_flit_t            coh_dat;
+  logic                        coh_dat_stop;
+  logic                        coh_snp_valid;
+  gl_snp_flit_t                coh_snp;
+  logic                        coh_snp_stop;
+  logic                        coh_wb_valid;
+  gl_rsp_in_flit_t             coh_wb;
+  logic                        coh_wb_stop;
 
-  logic                   link_req;
-  logic                   link_ack;
-  logic                   req_valid;
-  gl_req_flit_t           req_flit;
-  logic                   req_credit;
-  logic                   snp_valid;
-  gl_snp_flit_t           snp_flit;
-  logic                   snp_credit;
-  logic                   rsp_out_valid;
-  gl_rsp_out_flit_t       rsp_out_flit;
-  logic                   rsp_out_credit;
-  logic                   rsp_in_valid;
-  gl_rsp_in_flit_t        rsp_in_flit;
-  logic                   rsp_in_credit;
-  logic                   dat_out_valid;
-  gl_dat_out_flit_t       dat_out_flit;
-  logic                   dat_out_credit;
-  logic                   dat_in_valid;
-  gl_dat_in_flit_t        dat_in_flit;
-  logic                   dat_in_credit;
+  logic                        link_req;
+  logic                        link_ack;
+  logic                        req_valid;
+  gl_req_flit_t                req_flit;
+  logic                        req_credit;
+  logic                        snp_valid;
+  gl_snp_flit_t                snp_flit;
+  logic                        snp_credit;
+  logic                        rsp_out_valid;
+  gl_rsp_out_flit_t            rsp_out_flit;
+  logic                        rsp_out_credit;
+  logic                        rsp_in_valid;
+  gl_rsp_in_flit_t             rsp_in_flit;
+  logic                        rsp_in_credit;
+  logic                        dat_out_valid;
+  gl_dat_out_flit_t            dat_out_flit;
+  logic                        dat_out_credit;
+  logic                        dat_in_valid;
+  gl_dat_in_flit_t             dat_in_flit;
+  logic                        dat_in_credit;
 
   gl_fab #(
     .Cfg          (Cfg),
     .MaxCredits   (MaxCredits),
     .ReqQueueDepth(ReqQueueDepth)
   ) u_dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .link_up_o        (link_up),
-    .proto_err_o      (proto_err),
-    .mshr_req_valid_i (mshr_req_valid),
-    .mshr_req_i       (mshr_req),
-    .mshr_req_stop_o  (mshr_req_stop),
-    .mshr_ack_valid_i (mshr_ack_valid),
-    .mshr_ack_i       (mshr_ack),
-    .mshr_ack_stop_o  (mshr_ack_stop),
-    .mshr_comp_valid_o(mshr_comp_valid),
-    .mshr_comp_o      (mshr_comp),
-    .mshr_comp_stop_i (mshr_comp_stop),
-    .mshr_dat_valid_o (mshr_dat_valid),
-    .mshr_dat_o       (mshr_dat),
-    .mshr_dat_stop_i  (mshr_dat_stop),
-    .coh_req_valid_i  (coh_req_valid),
-    .coh_req_i        (coh_req),
-    .coh_req_stop_o   (coh_req_stop),
-    .coh_req_count_o  (coh_req_count),
-    .coh_rsp_valid_i  (coh_rsp_valid),
-    .coh_rsp_i        (coh_rsp),
-    .coh_rsp_stop_o   (coh_rsp_stop),
-    .coh_dat_valid_i  (coh_dat_valid),
-    .coh_dat_i        (coh_dat),
-    .coh_dat_stop_o   (coh_dat_stop),
-    .coh_snp_valid_o  (coh_snp_valid),
-    .coh_snp_o        (coh_snp),
-    .coh_snp_stop_i   (coh_snp_stop),
-    .coh_wb_valid_o   (coh_wb_valid),
-    .coh_wb_o         (coh_wb),
-    .coh_wb_stop_i    (coh_wb_stop),
-    .link_req_o       (link_req),
-    .link_ack_i       (link_ack),
-    .req_valid_o      (req_valid),
-    .req_flit_o       (req_flit),
-    .req_credit_i     (req_credit),
-    .snp_valid_i      (snp_valid),
-    .snp_flit_i       (snp_flit),
-    .snp_credit_o     (snp_credit),
-    .rsp_out_valid_o  (rsp_out_valid),
-    .rsp_out_flit_o   (rsp_out_flit),
-    .rsp_out_credit_i (rsp_out_credit),
-    .rsp_in_valid_i   (rsp_in_valid),
-    .rsp_in_flit_i    (rsp_in_flit),
-    .rsp_in_credit_o  (rsp_in_credit),
-    .dat_out_valid_o  (dat_out_valid),
-    .dat_out_flit_o   (dat_out_flit),
-    .dat_out_credit_i (dat_out_credit),
-    .dat_in_valid_i   (dat_in_valid),
-    .dat_in_flit_i    (dat_in_flit),
-    .dat_in_credit_o  (dat_in_credit)
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .link_up_o           (link_up),
+    .proto_err_o         (proto_err),
+    .mshr_req_valid_i    (mshr_req_valid),
+    .mshr_req_i          (mshr_req),
+    .mshr_req_stop_o     (mshr_req_stop),
+    .mshr_ack_valid_i    (mshr_ack_valid),
+    .mshr_ack_i          (mshr_ack),
+    .mshr_ack_stop_o     (mshr_ack_stop),
+    .mshr_comp_valid_o   (mshr_comp_valid),
+    .mshr_comp_o         (mshr_comp),
+    .mshr_comp_stop_i    (mshr_comp_stop),
+    .mshr_dat_valid_o    (mshr_dat_valid),
+    .mshr_dat_o          (mshr_dat),
+    .mshr_dat_stop_i     (mshr_dat_stop),
+    .mshr_dat_err_valid_o(mshr_dat_err_valid),
+    .mshr_dat_err_txn_o  (mshr_dat_err_txn),
+    .mshr_dat_err_beat_o (mshr_dat_err_beat),
+    .coh_req_valid_i     (coh_req_valid),
+    .coh_req_i           (coh_req),
+    .coh_req_stop_o      (coh_req_stop),
+    .coh_req_count_o     (coh_req_count),
+    .coh_rsp_valid_i     (coh_rsp_valid),
+    .coh_rsp_i           (coh_rsp),
+    .coh_rsp_stop_o      (coh_rsp_stop),
+    .coh_dat_valid_i     (coh_dat_valid),
+    .coh_dat_i           (coh_dat),
+    .coh_dat_stop_o      (coh_dat_stop),
+    .coh_snp_valid_o     (coh_snp_valid),
+    .coh_snp_o           (coh_snp),
+    .coh_snp_stop_i      (coh_snp_stop),
+    .coh_wb_valid_o      (coh_wb_valid),
+    .coh_wb_o            (coh_wb),
+    .coh_wb_stop_i       (coh_wb_stop),
+    .link_req_o          (link_req),
+    .link_ack_i          (link_ack),
+    .req_valid_o         (req_valid),
+    .req_flit_o          (req_flit),
+    .req_credit_i        (req_credit),
+    .snp_valid_i         (snp_valid),
+    .snp_flit_i          (snp_flit),
+    .snp_credit_o        (snp_credit),
+    .rsp_out_valid_o     (rsp_out_valid),
+    .rsp_out_flit_o      (rsp_out_flit),
+    .rsp_out_credit_i    (rsp_out_credit),
+    .rsp_in_valid_i      (rsp_in_valid),
+    .rsp_in_flit_i       (rsp_in_flit),
+    .rsp_in_credit_o     (rsp_in_credit),
+    .dat_out_valid_o     (dat_out_valid),
+    .dat_out_flit_o      (dat_out_flit),
+    .dat_out_credit_i    (dat_out_credit),
+    .dat_in_valid_i      (dat_in_valid),
+    .dat_in_flit_i       (dat_in_flit),
+    .dat_in_credit_o     (dat_in_credit)
   );
 
   // TEST KNOBS
@@ -417,6 +423,27 @@ module gl_fab_tb;
   logic            prev_dat_hold;
   gl_dat_in_flit_t prev_dat;
 
+  // DAT IN ERROR REPORT
+  // A beat that the home sent with a credit while the link was up, and that carries the
+  // error flag, is reported in the next cycle with its txn and beat, and nothing else is.
+  bit              dat_sent_expected;  // the home sent a DAT in beat with a credit
+  bit              report_expect;
+  gl_dat_in_flit_t report_flit;
+  longint unsigned dat_err_reports;
+
+  task automatic check_dat_err();
+    if (in_reset) report_expect = 1'b0;
+    if (mshr_dat_err_valid != report_expect) begin
+      fail($sformatf("DAT in error report %0b, expected %0b", mshr_dat_err_valid, report_expect));
+    end else if (report_expect && (mshr_dat_err_txn != report_flit.txn ||
+                                   mshr_dat_err_beat != report_flit.beat)) begin
+      fail("DAT in error report names the wrong txn or beat");
+    end
+    if (report_expect) dat_err_reports++;
+    report_expect = !in_reset && link_up && dat_in_valid && dat_sent_expected && dat_in_flit.error;
+    report_flit   = dat_in_flit;
+  endtask
+
   task automatic check_sinks();
     // Persistence while the link stays up
     if (link_up) begin
@@ -658,6 +685,7 @@ module gl_fab_tb;
         seq++;
         dat_in_valid <= 1'b1;
         dat_in_flit  <= flit;
+        dat_sent_expected = expected;
         if (expected) exp_dat_in.push_back(flit);
       end
     endcase
@@ -969,6 +997,8 @@ module gl_fab_tb;
     // Scoreboard checks on the cycle that just ended
     check_edges();
     check_sinks();
+    check_dat_err();
+    dat_sent_expected = 1'b0;
     home_step();
 
     if (in_reset) begin
@@ -1249,6 +1279,9 @@ module gl_fab_tb;
              got_out[LinkReq], got_out[LinkRsp], got_out[LinkDat], got_snp, got_comp, got_wb,
              got_dat_in);
     $display("reads held behind an Evict of their line: %0d", constrained_reads);
+    $display("DAT in beats reported with the error flag: %0d", dat_err_reports);
+    if (got_dat_in >= 50 && dat_err_reports == 0)
+      fail("no DAT in beat with the error flag was reported");
     $display("max latency SNP in %0d, SnpResp out %0d, CompAck out %0d, state pipe REQ %0d cycles",
              max_snp_latency, max_snp_rsp_latency, max_ack_latency, max_pipe_latency);
 

@@ -60,6 +60,9 @@ module gl_mshr_tb;
   logic                                          dat_valid;
   gl_dat_in_flit_t                               dat_flit;
   logic                                          dat_stop;
+  logic                                          dat_err_valid;
+  logic             [    TxnW-1:0]               dat_err_txn;
+  logic                                          dat_err_beat;
   logic                                          comp_valid;
   gl_rsp_in_flit_t                               comp_flit;
   logic                                          comp_stop;
@@ -126,6 +129,9 @@ module gl_mshr_tb;
     .dat_valid_i        (dat_valid),
     .dat_flit_i         (dat_flit),
     .dat_stop_o         (dat_stop),
+    .dat_err_valid_i    (dat_err_valid),
+    .dat_err_txn_i      (dat_err_txn),
+    .dat_err_beat_i     (dat_err_beat),
     .comp_valid_i       (comp_valid),
     .comp_flit_i        (comp_flit),
     .comp_stop_o        (comp_stop),
@@ -204,6 +210,7 @@ module gl_mshr_tb;
   bit    grant_mode;
   bit    order_mode;
   bit    prompt_mode;
+  bit    fail_mode;
   bit    issuing;
 
   // probabilities in percent
@@ -249,7 +256,7 @@ module gl_mshr_tb;
   logic [LdIdW-1:0] next_id;
   int load_serial;
   int miss_serial;
-  int half_lines;
+  int half_sent;  // lines with one beat through the port
 
   typedef struct {
     int        txn;
@@ -259,12 +266,23 @@ module gl_mshr_tb;
     gl_moesi_e grant;
     miss_c     miss;
     bit        bogus;
-    bit        unique_req;  // ReadUnique or converted upgrade
-    bit        stray;       // sent to an upgrade that waits for Comp
+    bit        unique_req;   // ReadUnique or converted upgrade
+    bit        stray;        // sent to an upgrade that waits for Comp
+    bit        after_first;  // the home sends it once the first beat has been taken
   } beat_t;
   beat_t beats    [$];
   beat_t dat_cur;
   bit    dat_busy;
+
+  // The fabric port's receive buffer: one beat a cycle enters it, it shows to the MSHRs from
+  // the next cycle in order, and a flagged beat is reported in the cycle after it entered.
+  localparam int DatDepth = Cfg.DatInDepth;
+  beat_t port_q           [    $];
+  int    port_cycle       [    $];  // cycle each beat entered
+  bit    report_next;
+  int    report_next_txn;
+  int    report_next_beat;
+  int    st_drop_at       [NumSt];  // cycle of the report that drops the entry, -1 if none
 
   typedef struct {
     int txn;
@@ -353,6 +371,15 @@ module gl_mshr_tb;
   int n_ack_behind;  // upgrade CompAck owed while an older fill on its txn holds its own
   int n_ack_past_install;  // fill CompAck due on a txn whose older fill is still installing
   int n_upgrade_data;  // CompData beats for an upgrade that waits for Comp, dropped
+  int n_fail_marks;  // reads marked failing by a report
+  int n_fail_blocked;  // marked while DAT in held a first beat of another read
+  int n_fail_before_beat;  // marked before the read took any beat
+  int n_fail_in_line;  // marked with its list in an open fill buffer line
+  int n_fail_at_last;  // marked in the cycle its last beat is taken
+  int n_fail_stores;  // store targets dropped at a mark
+  int n_fail_merge;  // a store that merged in the cycle of the mark, dropped with it
+  int n_fail_refused;  // requests refused by a failing read
+  int n_reports_ignored;  // flagged beats reported for no read that waits for them
 
   // an upgrade converted while it waits for REQ, driven this cycle
   miss_c send_convert_miss;
@@ -433,6 +460,9 @@ module gl_mshr_tb;
     req_stop          = 1'b0;
     dat_valid         = 1'b0;
     dat_flit          = '0;
+    dat_err_valid     = 1'b0;
+    dat_err_txn       = '0;
+    dat_err_beat      = 1'b0;
     comp_valid        = 1'b0;
     comp_flit         = '0;
     ack_stop          = 1'b0;
@@ -575,37 +605,68 @@ module gl_mshr_tb;
     end
   endtask
 
+  function automatic bit upgrade_waits(beat_t b);
+    return b.txn < NumMshr && by_txn[b.txn] == b.miss && b.miss.upgrade && !b.miss.granted;
+  endfunction
+
   function automatic bit beat_eligible(beat_t b);
     if (b.bogus) return 1'b1;
     // the home keeps at most two lines half sent
-    if (b.miss.beats == 2'b00) return half_lines < 2;
+    if (b.miss.sent == 2'b00) return half_sent < 2;
+    if (b.after_first) return b.miss.beats != 2'b00;
     return 1'b1;
   endfunction
 
   task automatic drive_home();
     req_stop = stream_mode ? 1'b0 : chance(p_req_stop);
 
-    if (!dat_busy) begin
+    // the port's report of the beat that entered last cycle
+    if (report_next) begin
+      dat_err_valid = 1'b1;
+      dat_err_txn   = TxnW'(report_next_txn);
+      dat_err_beat  = 1'(report_next_beat);
+    end
+    report_next = 1'b0;
+
+    // A beat enters the port a cycle before it is due at the MSHRs, while a credit is free.
+    if (port_q.size() + int'(dat_busy) < DatDepth) begin
       int pick;
       pick = -1;
       foreach (beats[k]) begin
-        if (beats[k].due <= cyc && beat_eligible(beats[k])) begin
+        if (beats[k].due <= cyc + 1 && beat_eligible(beats[k])) begin
           if (pick < 0 || beats[k].due < beats[pick].due) pick = k;
         end
       end
       if (pick >= 0) begin
-        dat_cur  = beats[pick];
-        dat_busy = 1'b1;
+        beat_t b;
+        b = beats[pick];
         beats.delete(pick);
-        // A bad beat must still name no waiting MSHR when it goes out. A stray beat keeps its
-        // upgrade's txn while that upgrade still waits for Comp.
-        if (dat_cur.stray && by_txn[dat_cur.txn] == dat_cur.miss && dat_cur.miss.upgrade &&
-            !dat_cur.miss.granted) begin
-          n_upgrade_data++;
-        end else if (dat_cur.bogus && dat_cur.txn < NumMshr && by_txn[dat_cur.txn] != null &&
-                     !by_txn[dat_cur.txn].voided) begin
-          dat_cur.txn = dat_cur.txn | 16;
+        if (!b.bogus) begin
+          if (b.miss.sent == 2'b00) half_sent++;
+          b.miss.sent[b.beat] = 1'b1;
+          if (b.miss.sent == 2'b11) half_sent--;
         end
+        // a stray beat whose upgrade no longer waits is sent to no MSHR, so its report names none
+        if (b.stray && !upgrade_waits(b)) b.txn = b.txn | 16;
+        port_q.push_back(b);
+        port_cycle.push_back(cyc);
+        report_next      = b.error;
+        report_next_txn  = b.txn;
+        report_next_beat = b.beat;
+      end
+    end
+
+    if (!dat_busy && port_q.size() != 0 && port_cycle[0] < cyc) begin
+      dat_cur  = port_q.pop_front();
+      dat_busy = 1'b1;
+      void'(port_cycle.pop_front());
+      // A bad beat must still name no waiting MSHR when it goes out. A stray beat keeps its
+      // upgrade's txn while that upgrade still waits for Comp.
+      if (dat_cur.stray && upgrade_waits(dat_cur)) begin
+        n_upgrade_data++;
+      end else if (dat_cur.bogus && dat_cur.txn < NumMshr && by_txn[dat_cur.txn] != null &&
+                   !by_txn[dat_cur.txn].voided) begin
+        dat_cur.txn = dat_cur.txn | 16;
       end
     end
     if (dat_busy) begin
@@ -618,11 +679,15 @@ module gl_mshr_tb;
           home_beat(dat_cur.miss.line, dat_cur.miss.gen, dat_cur.beat);
     end
 
-    // a Comp in place of the CompData of a read, never beside its first beat
+    // A Comp in place of the CompData of a read, never beside its first beat. Outside the
+    // error-injection run no beat of that CompData has entered the port yet.
     if ((grant_mode || inject_mode) && !comp_valid && chance(3)) begin
       int candidates[$];
       for (int i = 0; i < NumMshr; i++) begin
-        if (comp_effect(by_txn[i]) == 2 && !(dat_busy && dat_cur.miss == by_txn[i]))
+        if (comp_effect(
+                by_txn[i]
+            ) == 2 && !(dat_busy && dat_cur.miss == by_txn[i]) &&
+                (inject_mode || by_txn[i].sent == 2'b00))
           candidates.push_back(i);
       end
       if (candidates.size() != 0) begin
@@ -803,9 +868,12 @@ module gl_mshr_tb;
       end else if (active.exists(line)) begin
         m = active[line];
         if (m.phase == PhFill || m.granted || m.voided || (is_load && m.upgrade) ||
-            m.count >= NumTgt)
+            m.count >= NumTgt || m.failing) begin
           expect_res = MissRetry;
-        else expect_res = MissMerge;
+          if (m.failing) n_fail_refused++;
+        end else begin
+          expect_res = MissMerge;
+        end
       end else if (is_load && held) begin
         expect_res = MissRetry;
         if (NumMshr - mshr_used - claim > 0 || NumPend - queue_start - queued > 0) n_loads_held++;
@@ -852,6 +920,9 @@ module gl_mshr_tb;
         m.void_cycle = -1;
         m.ack_held   = 1'b0;
         m.first_code = '0;
+        m.sent       = '0;
+        m.failing    = 1'b0;
+        m.fail_cycle = -1;
         if (is_load) begin
           m.op      = ReqReadShared;
           m.upgrade = 1'b0;
@@ -1016,7 +1087,7 @@ module gl_mshr_tb;
       if (!ld.miss.beats[half]) fail($sformatf("id %0d answered before its beat", ld.id));
       picked = shown_since[p] - 1;
       expect_error = ld.miss.error[half] ||
-          (ld.miss.full_cycle >= 0 && picked > ld.miss.full_cycle && ld.miss.error != 2'b00);
+          (ld.miss.full_cycle >= 0 && picked > ld.miss.full_cycle && fill_fails(ld.miss));
       if (fill_rsp[p].error != expect_error)
         fail($sformatf(
              "id %0d error flag %0b, reference %0b", ld.id, fill_rsp[p].error, expect_error));
@@ -1097,8 +1168,10 @@ module gl_mshr_tb;
       b.miss = m;
       b.bogus = 1'b0;
       b.stray = 1'b0;
+      b.after_first = fail_mode && k == 1 && chance(40);
       // both beats fail, or only the second one
-      b.error = err_kind < 6 || (err_kind < 9 && k == 1);
+      if (fail_mode) b.error = err_kind < 25 || (err_kind < 35 && k == 1);
+      else b.error = err_kind < 6 || (err_kind < 9 && k == 1);
       b.grant = grant;
       // the second beat's grant differs from the first
       if (grant_mode && k == 1 && chance(15)) b.grant = gl_moesi_e'(3'(grant) ^ 3'(urand(1, 7)));
@@ -1207,7 +1280,6 @@ module gl_mshr_tb;
     end
     m = dat_cur.miss;
     b = dat_cur.beat;
-    if (m.beats == 2'b00) half_lines++;
     // the first beat's grant decides, and a grant error is flagged once, after the last beat
     if (m.beats == 2'b00) begin
       m.first_code = 3'(dat_cur.grant);
@@ -1215,7 +1287,7 @@ module gl_mshr_tb;
     end
     m.beats[b] = 1'b1;
     m.error[b] = dat_cur.error;
-    if (m.beats == 2'b11 && m.error == 2'b00) begin
+    if (m.beats == 2'b11 && !fill_fails(m)) begin
       bit differs;
       int request;
       differs = 3'(dat_cur.grant) != m.first_code;
@@ -1235,25 +1307,24 @@ module gl_mshr_tb;
     end
 
     // with the error flag the grant is not checked, so no pulse is expected
-    if (m.beats == 2'b11 && m.error != 2'b00 && grant_is_error(dat_cur.unique_req, m.first_code))
+    if (m.beats == 2'b11 && fill_fails(m) && grant_is_error(dat_cur.unique_req, m.first_code))
       n_grant_flagged[dat_cur.unique_req]++;
     m.upgrade = 1'b0;
     if (m.beats == 2'b11) begin
-      m.full_cycle = cyc;
-      half_lines--;
+      m.full_cycle  = cyc;
       by_txn[m.txn] = null;
       mshr_used--;
       frees++;
-      m.ack_held = m.error == 2'b00 && (m.stores.size() != 0 || m.amo);
+      m.ack_held = !fill_fails(m) && (m.stores.size() != 0 || m.amo);
       owe_ack(m, m.txn);
       n_fills++;
       if (cyc >= StreamStart && cyc < StreamEnd) window_fills++;
-      if (m.error != 2'b00) begin
+      if (fill_fails(m)) begin
         n_error_fills++;
         m.phase      = PhDone;
         m.wake_cycle = cyc;
         active.delete(m.line);
-        if (!err_fill_seen) begin
+        if (!err_fill_seen && !m.failing) begin
           err_fill_seen  = 1'b1;
           err_fill_first = m.line;
           err_fill_cycle = cyc;
@@ -1266,7 +1337,8 @@ module gl_mshr_tb;
 
   // What a Comp does to the miss on its txn: 0 dropped, 1 grants an upgrade, 2 grant error.
   function automatic int comp_effect(miss_c m);
-    if (m == null || !m.requested || m.voided || m.beats != 2'b00 || m.granted) return 0;
+    if (m == null || !m.requested || m.voided || m.beats != 2'b00 || m.granted || m.failing)
+      return 0;
     if (m.upgrade) return 1;
     return 2;
   endfunction
@@ -1289,6 +1361,9 @@ module gl_mshr_tb;
     end
     beats = kept;
     if (dat_busy && dat_cur.miss == m) dat_cur.bogus = 1'b1;
+    foreach (port_q[k]) if (port_q[k].miss == m) port_q[k].bogus = 1'b1;
+    if (m.sent != 2'b00 && m.sent != 2'b11) half_sent--;
+    m.sent = 2'b11;
   endtask
 
   // A voided read has handed its list over in the cycle before its MSHR view goes.
@@ -1378,6 +1453,7 @@ module gl_mshr_tb;
     d.due = cyc + (stream_mode ? 1 : urand(1, 6));
     if (order_mode && inst.kind == InstFill && m.ack_held) d.due = cyc + urand(20, 60);
     if (prompt_mode && inst.kind == InstFill && chance(60)) d.due = cyc + urand(20, 60);
+    if (fail_mode && inst.kind == InstFill && chance(70)) d.due = cyc + urand(30, 90);
     d.miss = m;
     dones.push_back(d);
   endtask
@@ -1517,6 +1593,44 @@ module gl_mshr_tb;
     end
   endtask
 
+  // A fill fails with a flagged beat, or once a report has marked its read failing.
+  function automatic bit fill_fails(miss_c m);
+    return m.error != 2'b00 || m.failing;
+  endfunction
+
+  // A report marks the read that waits for the reported beat failing. Its stores, with one
+  // merged in this cycle, are dropped in the next cycle, and from then on it takes no target.
+  task automatic apply_report();
+    miss_c m;
+    int    txn;
+    if (!dat_err_valid) return;
+    txn = int'(dat_err_txn);
+    m   = txn < NumMshr ? by_txn[txn] : null;
+    if (m == null || !m.requested || m.upgrade || m.voided || m.failing ||
+        m.beats[dat_err_beat]) begin
+      n_reports_ignored++;
+      return;
+    end
+    m.failing    = 1'b1;
+    m.fail_cycle = cyc;
+    n_fail_marks++;
+    if (m.beats == 2'b00) n_fail_before_beat++;
+    else n_fail_in_line++;
+    if (m.beats != 2'b00 && dat_valid && !dat_stop && dat_cur.miss == m && !dat_cur.bogus)
+      n_fail_at_last++;
+    if (dat_valid && dat_stop && dat_cur.miss != m) n_fail_blocked++;
+    foreach (m.stores[k]) begin
+      st_drop_at[m.stores[k]] = cyc;
+      n_fail_stores++;
+      if (issued_store == m.stores[k]) n_fail_merge++;
+    end
+    if (!err_fill_seen) begin
+      err_fill_seen  = 1'b1;
+      err_fill_first = m.line;
+      err_fill_cycle = cyc;
+    end
+  endtask
+
   // Wakes are registered, so they show in the cycle after the install is done or the fill fails.
   // A wake is registered and comes one or two cycles after the install is done or the
   // failed fill's last beat, exactly once.
@@ -1525,9 +1639,23 @@ module gl_mshr_tb;
       bit woke;
       bit open;
       bit failed;
-      woke   = st_wake[s] || st_wake_err[s];
+      woke = st_wake[s] || st_wake_err[s];
+      // a store of a read marked failing is dropped exactly one cycle after the report
+      if (st_busy[s] != 0 && st_drop_at[s] >= 0) begin
+        if (cyc - st_drop_at[s] == 1) begin
+          if (!st_wake_err[s] || st_wake[s])
+            fail($sformatf("store entry %0d not dropped in the cycle after the report", s));
+          st_busy[s]    = 0;
+          st_miss[s]    = null;
+          st_drop_at[s] = -1;
+          n_wakes++;
+        end else if (woke) begin
+          fail($sformatf("store entry %0d of a failing read woken out of turn", s));
+        end
+        continue;
+      end
       open   = st_busy[s] != 0 && st_miss[s].wake_cycle >= 0 && cyc - st_miss[s].wake_cycle >= 1;
-      failed = open && st_miss[s].error != 2'b00 && st_miss[s].void_cycle < 0;
+      failed = open && fill_fails(st_miss[s]) && st_miss[s].void_cycle < 0;
       if (woke && !open) fail($sformatf("store entry %0d woken out of turn", s));
       if (woke && (st_wake[s] != !failed || st_wake_err[s] != failed))
         fail($sformatf("store entry %0d woken with the wrong status", s));
@@ -1545,7 +1673,7 @@ module gl_mshr_tb;
       bit failed;
       woke   = amo_wake || amo_wake_err;
       open   = amo_busy != 0 && amo_miss.wake_cycle >= 0 && cyc - amo_miss.wake_cycle >= 1;
-      failed = open && amo_miss.error != 2'b00 && amo_miss.void_cycle < 0;
+      failed = open && fill_fails(amo_miss) && amo_miss.void_cycle < 0;
       if (woke && !open) fail("atomic woken out of turn");
       if (woke && (amo_wake != !failed || amo_wake_err != failed))
         fail("atomic woken with the wrong status");
@@ -1709,9 +1837,12 @@ module gl_mshr_tb;
     dones.delete();
     mshr_used   = 0;
     unrequested = 0;
-    half_lines  = 0;
+    half_sent   = 0;
     dat_busy    = 1'b0;
-    req_expect  = 1'b0;
+    port_q.delete();
+    port_cycle.delete();
+    report_next = 1'b0;
+    req_expect = 1'b0;
     proto_expect = 1'b0;
     mark_left_before = 0;
     mark_loads.delete();
@@ -1725,9 +1856,10 @@ module gl_mshr_tb;
       upg_ack_owed[i] = null;
     end
     for (int s = 0; s < NumSt; s++) begin
-      st_busy[s]   = 0;
-      st_miss[s]   = null;
-      st_asking[s] = 1'b0;
+      st_busy[s]    = 0;
+      st_miss[s]    = null;
+      st_asking[s]  = 1'b0;
+      st_drop_at[s] = -1;
     end
     amo_busy  = 0;
     amo_miss  = null;
@@ -1754,6 +1886,7 @@ module gl_mshr_tb;
     check_wakes();
     check_notice();
     check_requests();
+    apply_report();
     check_after_kill();
     apply_kill();
     check_answers();
@@ -1777,7 +1910,8 @@ module gl_mshr_tb;
   endtask
 
   function automatic bit quiet();
-    return !busy && beats.size() == 0 && !dat_busy && comps.size() == 0 && dones.size() == 0 &&
+    return !busy && beats.size() == 0 && !dat_busy && port_q.size() == 0 && comps.size() == 0 &&
+        dones.size() == 0 &&
         active.size() == 0 && pend_fifo.size() == 0 && st_asking.sum() with (int'(item)) == 0;
   endfunction
 
@@ -1832,6 +1966,7 @@ module gl_mshr_tb;
     starve_mode = test == "starve";
     order_mode  = test == "ack_order";
     prompt_mode = test == "ack_prompt";
+    fail_mode   = test == "fill_error";
     p_issue     = 60;
     p_perm      = 12;
     p_upgrade   = 30;
@@ -1905,6 +2040,16 @@ module gl_mshr_tb;
       p_upgrade = 40;
       lat_min   = 3;
       lat_max   = 15;
+    end
+    // Many flagged CompData and stores, while long installs keep the fill buffer full and
+    // first beats wait at the head of DAT in.
+    if (fail_mode) begin
+      p_issue   = 70;
+      p_perm    = 35;
+      p_upgrade = 20;
+      p_hot     = 40;
+      lat_min   = 3;
+      lat_max   = 25;
     end
     if (stream_mode) run_cycles = StreamEnd + 200;
     // Each store ahead in retry order takes the entries freed in one round of fills, and a
@@ -2034,6 +2179,15 @@ module gl_mshr_tb;
       if (n_grant_flagged[0] == 0 || n_grant_flagged[1] == 0)
         fail("grant run never sent a bad grant with the error flag");
     end
+    $display(
+        "fill error reports: reads marked %0d (%0d before any beat, %0d after the first, %0d with the last, %0d while DAT in held another first beat), stores dropped %0d (%0d merged in the cycle of the mark), requests refused %0d, reports ignored %0d",
+        n_fail_marks, n_fail_before_beat, n_fail_in_line, n_fail_at_last, n_fail_blocked,
+        n_fail_stores, n_fail_merge, n_fail_refused, n_reports_ignored);
+    if (fail_mode && (n_fail_marks == 0 || n_fail_before_beat == 0 || n_fail_in_line == 0 ||
+                      n_fail_at_last == 0 ||
+                      n_fail_blocked == 0 || n_fail_stores == 0 || n_fail_merge == 0 ||
+                      n_fail_refused == 0))
+      fail("fill error run missed one of its cases");
     if (inject_mode) begin
       $display(
           "Comp for a read %0d, late CompData beats after it %0d, CompData beats for an upgrade that waits for Comp %0d",

@@ -59,6 +59,9 @@ package gl_mshr_tb_pkg;
     logic                   ack_held;  // CompAck waits for the install
     int                     ack_cycle;  // cycle the CompAck became owed
     int                     ack_passed;  // other CompAcks sent while this one was due
+    logic       [      1:0] sent;  // beats the home has sent through the port
+    logic                   failing;  // a flagged beat was reported, takes no target
+    int                     fail_cycle;
   endclass
 
   // home data of one fetch of a line
