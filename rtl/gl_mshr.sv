@@ -921,6 +921,11 @@ module gl_mshr
   a_comp_expected :
   assert property (!comp_bad)
   else $error("Comp for an MSHR that waits for none");
+  // The fabric port reports a flagged beat no later than the beat reaches us, so a read
+  // never takes one without its mark.
+  a_flagged_beat_marked :
+  assert property (dat_take && dat_flit_i.error |-> beat_failing)
+  else $error("flagged CompData beat taken by a read that no report marked");
 `endif
 `endif
 
