@@ -31,9 +31,15 @@ module gl_mshr_fill
   input  gl_moesi_e              beat_grant_i,
   input  logic      [       2:0] beat_grant_code_i,
   input  logic                   beat_error_i,
+  input  logic                   beat_failing_i,     // its read had a flagged beat reported
   input  logic      [ BeatW-1:0] beat_data_i,
   output logic      [FbIdxW-1:0] alloc_entry_o,
   output logic                   line_failed_o,      // this last beat ends a failed fill
+
+  // STORES OF A FAILING READ, FROM ITS OPEN LINE
+  input  logic              drop_i,
+  input  logic [FbIdxW-1:0] drop_entry_i,
+  output logic [ NumSt-1:0] drop_st_o,
 
   // READ ANSWERED BY COMP, NO DATA
   input logic            void_valid_i,  // takes the entry at alloc_entry_o
@@ -66,7 +72,8 @@ module gl_mshr_fill
   output logic      [NumFb-1:0]           seen_o,        // open, full or installing
   output logic      [NumFb-1:0]           open_o,
   output logic      [NumFb-1:0]           full_o,
-  output logic      [NumFb-1:0]           ack_o,         // CompAck owed
+  output logic      [NumFb-1:0]           ack_o,         // CompAck offered
+  output logic      [NumFb-1:0]           owe_o,         // CompAck not yet sent
   output logic      [NumFb-1:0][IdxW-1:0] txn_o,
   output logic      [NumFb-1:0][CntW-1:0] count_o,
   output gl_moesi_e [NumFb-1:0]           inst_grant_o,  // as decided at the first beat
@@ -154,6 +161,8 @@ module gl_mshr_fill
   logic      [NumFb-1:0]               ack_d;
   logic      [NumFb-1:0]               ack_hold_q;  // CompAck waits for the install
   logic      [NumFb-1:0]               ack_hold_d;
+  logic      [NumFb-1:0][   NumFb-1:0] ahead_q;  // older lines on the txn that owe a CompAck
+  logic      [NumFb-1:0][   NumFb-1:0] ahead_d;
   gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_q;
   gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_d;
   logic      [NumFb-1:0][  NumTgt-1:0] dead_q;
@@ -189,7 +198,8 @@ module gl_mshr_fill
       fb_utag_o[f]    = utag_q[f];
       inst_grant_o[f] = inst_grant_q[f];
       grant_code_o[f] = grant_code_q[f];
-      ack_o[f]        = ack_q[f] & ~ack_hold_q[f];
+      ack_o[f]        = ack_q[f] & ~ack_hold_q[f] & ~(|ahead_q[f]);
+      owe_o[f]        = ack_q[f];
       fb_perm_o[f]    = perm_of(tgt_q[f], count_q[f]);
       txn_o[f]        = txn_q[f];
       count_o[f]      = count_q[f];
@@ -255,6 +265,15 @@ module gl_mshr_fill
   end
 
   // NEXT STATE
+  // lines on a txn whose CompAck is still owed after this cycle
+  function automatic logic [NumFb-1:0] owing_on(logic [IdxW-1:0] txn);
+    logic [NumFb-1:0] owing;
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      owing[f] = ack_q[f] && txn_q[f] == txn && !(ack_fire_i && ack_entry_i == FbIdxW'(f));
+    end
+    return owing;
+  endfunction
+
   logic [NumReq-1:0][NumFb-1:0] merge_to;
   logic [ NumFb-1:0]            perm_merge;  // a store or atomic target merges in this cycle
 
@@ -282,6 +301,7 @@ module gl_mshr_fill
     txn_d        = txn_q;
     ack_d        = ack_q;
     ack_hold_d   = ack_hold_q;
+    ahead_d      = ahead_q;
     tgt_d        = tgt_q;
     dead_d       = dead_q;
     count_d      = count_q;
@@ -321,11 +341,14 @@ module gl_mshr_fill
       beat_d[beat_entry_i][beat_i]              = 1'b1;
       err_d[beat_entry_i][beat_i]               = beat_error_i;
       if (beat_last_i) begin
-        ack_d[beat_entry_i] = 1'b1;
-        st_d[beat_entry_i]  = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
+        ack_d[beat_entry_i]   = 1'b1;
+        ahead_d[beat_entry_i] = owing_on(beat_txn_i);
         // A flag on one beat fails both halves, so that no load is answered OK after the
-        // notice that the line was not installed.
+        // notice that the line was not installed. A read marked failing fails whatever it
+        // takes, since its stores are already dropped.
+        if (beat_failing_i) err_d[beat_entry_i] = '1;
         if (|err_d[beat_entry_i]) err_d[beat_entry_i] = '1;
+        st_d[beat_entry_i] = (|err_d[beat_entry_i]) ? FbDrain : FbFull;
       end
     end
 
@@ -345,6 +368,11 @@ module gl_mshr_fill
       inst_grant_d[alloc_entry_o] = MoesiI;
       ack_d[alloc_entry_o]        = 1'b1;
       ack_hold_d[alloc_entry_o]   = 1'b0;
+      ahead_d[alloc_entry_o]      = owing_on(void_txn_i);
+    end
+
+    if (ack_fire_i) begin
+      for (int unsigned f = 0; f < NumFb; f++) ahead_d[f][ack_entry_i] = 1'b0;
     end
 
     // Merges, one mux per slot. A merge is never covered by the registered kill, and it is
@@ -404,7 +432,9 @@ module gl_mshr_fill
   // WAKES
   // A failed line wakes its stores and atomic with the error in the cycle after its last
   // beat, from the registered list, so that targets merged with that beat are included.
+  // The stores of a read marked failing were woken at the mark, and only its atomic is left.
   logic              failed_q;
+  logic              failed_dropped_q;
   logic [FbIdxW-1:0] failed_entry_q;
   logic              void_q;
   logic [FbIdxW-1:0] void_entry_q;
@@ -440,40 +470,46 @@ module gl_mshr_fill
     void_wake = void_q ? wakes_of(tgt_q[void_entry_q], count_q[void_entry_q]) : '0;
     st_wake_o = done_wake.st | void_wake.st;
     amo_wake_o = done_wake.amo | void_wake.amo;
-    st_wake_err_o = failed_wake.st;
+    st_wake_err_o = failed_dropped_q ? '0 : failed_wake.st;
     amo_wake_err_o = failed_wake.amo;
   end
+
+  assign drop_st_o = drop_i ? wakes_of(tgt_q[drop_entry_i], count_q[drop_entry_i]).st : '0;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned f = 0; f < NumFb; f++) st_q[f] <= FbFree;
-      failed_q       <= 1'b0;
-      failed_entry_q <= '0;
-      void_q         <= 1'b0;
-      void_entry_q   <= '0;
-      beat_q         <= '0;
-      err_q          <= '0;
-      txn_q          <= '0;
-      ack_q          <= '0;
-      ack_hold_q     <= '0;
-      done_q         <= '0;
-      marked_q       <= '0;
-      covering_q     <= 1'b0;
+      failed_q         <= 1'b0;
+      failed_dropped_q <= 1'b0;
+      failed_entry_q   <= '0;
+      void_q           <= 1'b0;
+      void_entry_q     <= '0;
+      beat_q           <= '0;
+      err_q            <= '0;
+      txn_q            <= '0;
+      ack_q            <= '0;
+      ack_hold_q       <= '0;
+      ahead_q          <= '0;
+      done_q           <= '0;
+      marked_q         <= '0;
+      covering_q       <= 1'b0;
     end else begin
-      st_q           <= st_d;
-      failed_q       <= line_failed_o;
-      failed_entry_q <= beat_entry_i;
-      void_q         <= void_valid_i;
-      void_entry_q   <= alloc_entry_o;
-      beat_q         <= beat_d;
-      err_q          <= err_d;
-      txn_q          <= txn_d;
-      ack_q          <= ack_d;
-      ack_hold_q     <= ack_hold_d;
-      done_q         <= done_d;
-      marked_q       <= marked_d;
-      covering_q     <= covering;
+      st_q             <= st_d;
+      failed_q         <= line_failed_o;
+      failed_dropped_q <= beat_failing_i;
+      failed_entry_q   <= beat_entry_i;
+      void_q           <= void_valid_i;
+      void_entry_q     <= alloc_entry_o;
+      beat_q           <= beat_d;
+      err_q            <= err_d;
+      txn_q            <= txn_d;
+      ack_q            <= ack_d;
+      ack_hold_q       <= ack_hold_d;
+      ahead_q          <= ahead_d;
+      done_q           <= done_d;
+      marked_q         <= marked_d;
+      covering_q       <= covering;
     end
   end
 
@@ -559,6 +595,20 @@ module gl_mshr_fill
   assert property (inst_done_i |-> st_q[inst_done_entry_i] == FbInst);
   a_ack_owed :
   assert property (ack_fire_i |-> ack_q[ack_entry_i] && !ack_hold_q[ack_entry_i]);
+  // a CompAck leaves only after the older ones on its txn, which owe theirs still
+  a_ack_oldest :
+  assert property (ack_fire_i |-> ahead_q[ack_entry_i] == '0);
+  logic [NumFb-1:0] ahead_stray;
+  always_comb begin
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      ahead_stray[f] = ahead_q[f] != '0 && !ack_q[f];
+      for (int unsigned g = 0; g < NumFb; g++) begin
+        if (ahead_q[f][g] && !(ack_q[g] && txn_q[g] == txn_q[f])) ahead_stray[f] = 1'b1;
+      end
+    end
+  end
+  a_ahead_owing :
+  assert property (ahead_stray == '0);
   // a held CompAck belongs to a line that still waits for its install
   logic [NumFb-1:0] hold_stray;
   always_comb begin
@@ -568,6 +618,9 @@ module gl_mshr_fill
   end
   a_ack_hold_installing :
   assert property (hold_stray == '0);
+  // a drop reads an open line of a read that waits for its last beat
+  a_drop_open :
+  assert property (drop_i |-> st_q[drop_entry_i] == FbOpen);
   // the failed entry still holds its list when the wake reads it
   a_failed_held :
   assert property (failed_q |-> st_q[failed_entry_q] == FbDrain && ack_q[failed_entry_q]);
