@@ -673,9 +673,9 @@
   endtask
 
   // SNOOP ON AN OWING LINE
-  // With REQ and DAT out starved and notices stopped, peers read four dirty lines, whose data
-  // takes DAT out's credits and both snoop data buffer lines, and then a fifth line, whose
-  // SnpShared is answered O with the data owed. The home then breaks H6 with a second snoop of
+  // With REQ and DAT out starved and notices stopped, peers read eight dirty lines, whose data
+  // takes DAT out's credits, both snoop data buffer lines and DAT out's own buffer, and then a
+  // ninth line, whose SnpShared is answered O with the data owed. The home then breaks H6 with a second snoop of
   // that line under a free id. The cache must drop it, set PROTOCOL and never answer it, and
   // once DAT out opens the owed data must go out once, under the first snoop's id.
   task automatic test_snoop_owing_line(int unsigned rounds);
@@ -693,22 +693,22 @@
       int second;
       gl_snp_flit_t flit;
       int latency;
-      for (int i = 0; i < 5; i++) begin
-        lines.push_back(directed_line((r * 11 + i * 5 + 1) % NumSets, 5800 + r * 8 + i));
+      for (int i = 0; i < 9; i++) begin
+        lines.push_back(directed_line((r * 11 + i * 5 + 1) % NumSets, 5800 + r * 16 + i));
         store_now(lines[i], 3'(i), 8'hff);
       end
-      line = lines[4];
-      wait_until_quiet("after stores to take five lines in M");
+      line = lines[8];
+      wait_until_quiet("after stores to take nine lines in M");
       clear_error_status("before a snoop of an owing line");
       resps_before = snp_resps_out;
       data_before = snp_data_out;
       starve_links(1'b1);
       repeat (20) @(posedge clk);
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < 8; i++) begin
         peer_asks(TlReadShared, lines[i]);
         repeat (4) @(posedge clk);
       end
-      wait_snoop_answers("of four dirty lines with DAT out starved");
+      wait_snoop_answers("of eight dirty lines with DAT out starved");
       start = cycle;
       while (dat_credits_held() != 0) begin
         @(posedge clk);
@@ -720,11 +720,12 @@
       end
       peer_asks(TlReadShared, line);
       repeat (4) @(posedge clk);
-      wait_snoop_answers("of the fifth dirty line");
+      wait_snoop_answers("of the ninth dirty line");
       first = snoop_id_of[line];
 
-      // Two older lines wait for their data and DAT out has no credit, so both snoop data buffer
-      // lines are taken or an older line owes, and either way this line's data is owed.
+      // With DAT out stopped, more older lines wait for their data than the snoop data buffer
+      // lines and DAT out's two beats can hold, so an older line owes and no newer snoop takes a
+      // snoop data buffer line. A line of margin covers a transmit register.
       pending = 0;
       foreach (u_home.dut_snoop[id])
       if (id != first && u_home.dut_snoop[id].answered && u_home.dut_snoop[id].answer_data)
@@ -732,7 +733,8 @@
       directed_checks++;
       if (!u_home.dut_snoop.exists(first) || !u_home.dut_snoop[first].answered ||
           u_home.dut_snoop[first].answer != MoesiO || !u_home.dut_snoop[first].answer_data ||
-          snp_data_out[first] != data_before[first] || pending < 2 || dat_credits_held() != 0)
+          snp_data_out[first] != data_before[first] || pending < Cfg.NumSnpDataBuf + 3 ||
+          dat_credits_held() != 0)
         tb_error($sformatf("round %0d: line %h does not owe the data of SnpShared %0d (%0d older lines waiting, %0d DAT out credits held)",
                            r, line, first, pending, dat_credits_held()));
 
