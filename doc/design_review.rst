@@ -412,10 +412,13 @@ failure.
        The text did not say which cycle counts.
      - medium
      - The microarchitecture chapter now says that such a store is lost.
-       Merging is not blocked, because the interface chapter already lets a
-       store that transfers after the first error beat be dropped, and the
-       reference model accepts drops of stores up to 16 cycles after the last
-       error beat, so neither needed a change.
+       Merging is not blocked. The error wake now follows the fabric port's
+       report of the flagged beat, so such a store transfers at most 2 cycles
+       after the last beat, inside the bound of the interface chapter (a
+       store that transfers 3 or more cycles after the last beat is not
+       dropped by that CompData). The reference model accepts drops of
+       stores up to 16 cycles after the last error beat, which is looser than
+       that bound.
      - ``st_buf_wait_error``, whose testbench now sends error wakes for
        lines with a store presented, requires a store that merges in the
        cycle of its entry's error wake and counts it lost in its model, and
@@ -466,8 +469,8 @@ failure.
        expects ERROR for every answer picked after the last beat.
    * - R41
      - A list is written into a slot in t+1 (an allocation, a queue entry,
-       the queue head moving into an MSHR, or a first beat or voided read
-       into a fill buffer line that was free) while the registered kill
+       the queue head moving into an MSHR, or a first beat or a read
+       answered by Comp into a fill buffer line that was free) while the registered kill
        still marks the old target of that slot. The new live load is marked
        dead and never answered.
      - high

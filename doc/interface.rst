@@ -448,7 +448,9 @@ Short waits, such as a bank conflict, stall the pipe through ``stop`` instead.
      - the install has written the state
    * - RETRY
      - The line's read has had a DAT in beat with the error flag, and the
-       cache has not yet taken the last beat of that CompData.
+       cache has not yet taken the last beat of that CompData. A load that
+       transfers shortly before that beat may still join the read and get
+       ERROR, within the bound given under `Committed stores`_.
      - the last beat is taken
    * - RETRY
      - The load misses and the store buffer holds some of its bytes but not
@@ -582,13 +584,19 @@ after the CompData may be dropped as well. The bound is counted from the
 transfer of the CompData's last beat on DAT in, and holds whatever the fill
 buffer and the DAT in queue are doing:
 
-* A store that transfers 3 or more cycles after that beat is performed. It
-  is never dropped by that CompData.
+* A store that transfers 3 or more cycles after that beat is not dropped by
+  that CompData.
 * A load whose request transfers 3 or more cycles after that beat is never
   answered ERROR by that CompData.
+* An atomic whose request transfers 2 cycles before that beat, or later, is
+  never answered ERROR by that CompData. An atomic asks for its line only
+  after the store buffer has emptied, so its permission miss reaches the
+  MSHRs 4 or more cycles after its request.
 
 Such a store takes a new entry, which asks for the line again once the
-failed read has ended, and such a load gets RETRY or misses again.
+failed read has ended, and such a load gets RETRY or misses again. Such an
+atomic asks again after a back-off. A later read of the line may fail as
+well, and its CompData then counts from its own last beat.
 
 Atomics and CBOs
 ----------------
@@ -636,7 +644,7 @@ Op                  Value Memory effect                              Response ``
   waits until the line has left it, because the state pipe retries it
   (chapter "State pipe", section "T1: compare and decide").
 * A CompData with the error flag for the atomic's line gives ERROR with no
-  effect.
+  effect, within the bound given under `Committed stores`_.
 * Atomics never get RETRY.
 
 Every atomic is ordered after every store that transferred before it, because
@@ -1151,8 +1159,9 @@ unlisted value, or one that the current state does not expect, is dropped and
 sets ``PROTOCOL``. The ``grant`` of a CompData is the exception. A grant that
 does not fit the request, including an unlisted value or a second beat whose
 grant differs from the first, sets ``PROTOCOL`` but the CompData is taken. A
-Comp that meets a read before any of its beats has arrived is taken in the
-same way. The chapter "Fabric protocol", section "Grant checks", describes
+Comp that meets a read before the cache has taken any of its beats, and
+before the fabric port has accepted a beat of it with the error flag, is
+taken in the same way. The chapter "Fabric protocol", section "Grant checks", describes
 both.
 
 Link handshake

@@ -184,6 +184,15 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
   Upgrade was hidden from the victim choice, which could evict its O line; the
   WriteBack then left behind the Upgrade on REQ and the home granted M to a
   line the cache no longer held.
+* A free MSHR whose ``txn`` still has a CompAck held for its install in a
+  fill buffer line is not allocated, to a load miss, a permission miss or the
+  pending-miss queue head, until that CompAck has left. The queue head
+  therefore does not take the MSHR at the last beat of a fill that holds its
+  CompAck, and takes another free MSHR instead. Without the rule an Upgrade
+  could reuse the ``txn`` and have its CompAck wait behind the held one. The
+  home parks WriteBacks of the upgraded line until that CompAck, and the
+  held fill's install may wait for a victim buffer entry that waits for its
+  WbGo, so the four waits closed a loop.
 * A permission miss refused for lack of room holds load misses off new MSHRs
   and queue entries. They get MissRetry, though they may still join an
   existing miss, until a permission miss takes an MSHR or queue entry, or
@@ -202,7 +211,9 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
   in T2, in the cycle it pushes the snoop's SnpResp, so the MSHR waits for
   CompData before the SnpResp can leave the fabric port. A CompData beat for
   an MSHR that still waits for Comp is dropped as a protocol error, and the
-  MSHR keeps waiting for its Comp.
+  MSHR keeps waiting for its Comp. A home that sends that CompData in place
+  of the Comp therefore leaves the upgrade and its targets waiting, as for
+  any transaction that a faulty home does not finish.
 
 Wakes are one-cycle pulses, registered in the MSHRs.
 
@@ -217,14 +228,15 @@ Wakes are one-cycle pulses, registered in the MSHRs.
   unless the CompData failed.
 * CompAcks of one ``txn`` leave in order (chapter "Fabric protocol", section
   "Cache transitions"). When a fill buffer line comes to owe its CompAck (at
-  its last beat, or when a voided read takes it), it notes the other lines
-  on its ``txn`` that still owe one. It offers its own only after those have
-  left. An upgrade's CompAck waits while any fill buffer line on its ``txn``
-  owes one, because that fill freed the MSHR before the upgrade took it. A
-  line whose CompAck has left holds nothing back, and a line whose
-  CompAck is held for its install holds back only the newer CompAcks on its
-  ``txn``. An offered CompAck stays offered under a stop, since no older one
-  can appear behind it.
+  its last beat, or when a read answered by Comp takes the line), it notes
+  the other lines on its ``txn`` that still owe one. It offers its own only
+  after those have left. An upgrade's CompAck waits while any fill buffer
+  line on its ``txn`` owes one, because that fill freed the MSHR before the
+  upgrade took it. Since a ``txn`` with a held CompAck is not allocated, a
+  held CompAck is always the newest on its ``txn``, and every CompAck that
+  another one waits for leaves without waiting for an install. An offered
+  CompAck stays offered under a stop, since no older one can appear behind
+  it.
 * A permission miss marked ``perm_handover_i`` is the Upgrade that the state
   pipe sends for the target of the fill it installs. It is not compared with
   the fill buffer line of the ``inst_done_i`` in that cycle, which frees in
@@ -309,8 +321,8 @@ In t+1 the registered kill does three things.
 
 * Every covered load target is marked dead at the end of t+1. This applies
   to the MSHRs, the pending-miss queue, the queue head that takes an MSHR,
-  the list handed to a fill buffer line by a first beat or a voided read, and
-  the fill buffer lines.
+  the list handed to a fill buffer line by a first beat or by a read answered
+  by Comp, and the fill buffer lines.
 * The answers of covered targets are held back. A covered target is not
   picked for an answer register in t+1. An answer register whose answer is
   covered lowers ``fill_valid_o`` in t+1 and loads a new answer in the same
@@ -331,8 +343,8 @@ carries the same responses as with a kill applied at once.
 
 Every write of a target slot in t+1 takes precedence over the marks. This
 covers a merge, a new MSHR or queue entry, the queue head that moves into an
-MSHR, and the list that a first beat or a voided read writes into a fill
-buffer line. A list that moves in t+1 carries the marks computed from its
+MSHR, and the list that a first beat or a read answered by Comp writes into
+a fill buffer line. A list that moves in t+1 carries the marks computed from its
 own registered targets. A merge in t+1 is never covered. A covered load that
 is still in the pipe has its live bit cleared at the end of t and sends no
 miss in t+1, and a request that reuses a covered id transfers in t+1 at the
@@ -382,9 +394,12 @@ instead of the beat. Cycles below count from the cycle A in which the port
 accepts the flagged beat.
 
 * In A+1 the report names the ``txn`` and beat. An MSHR that waits for
-  CompData (a read, or a converted upgrade) and has not taken that beat is
-  marked failing. A report for any other MSHR is ignored, and the beat
-  itself is judged when it reaches the MSHR.
+  CompData (a read, or a converted upgrade), has not taken that beat and is
+  not failing yet is marked failing. A report for any other MSHR is ignored,
+  and the beat itself is judged when it reaches the MSHR. The report of a
+  second flagged beat (both beats flagged is the usual case) finds the read
+  failing and changes nothing, so each read gives its store error wakes and
+  its ``err_fill_o`` pulse once.
 * In the same cycle the store targets of the read, wherever its list is
   (the MSHR, or its open fill buffer line after the first beat), and a store
   merging in A+1, get their error wake. It leaves ``st_wake_err_o`` in A+2.
@@ -399,8 +414,12 @@ accepts the flagged beat.
   for any failed CompData. A failing read fails at its last beat whatever
   the flags of the beats it takes, its store targets are not woken a second
   time, and its CompAck is not held.
-* A Comp for a failing read is dropped as a protocol error, since a beat of
-  the CompData has arrived.
+* A Comp is taken as a grant error only while the MSHR has taken no beat of
+  its CompData and is not failing, and a report in the Comp's own cycle
+  counts. A Comp for a failing read is dropped as a protocol error. A clean
+  beat that still waits in the fabric port's receive buffer does not count,
+  so a Comp behind it is taken as a grant error and the beats arrive late
+  (chapter "Fabric protocol", section "Grant checks").
 
 The bound that the interface chapter gives in section "Committed stores"
 follows from these cycles, with the flag on the last beat only as the worst
@@ -443,6 +462,10 @@ Coalescing
   the next cycle. The StWait or StRetry of a permission miss comes late in
   its cycle from the MSHR allocation, and the register keeps that path out
   of the entry masks.
+* A wake or error wake acts only on an entry that waits on an MSHR, from the
+  cycle its StWait sits in the result register. One for any other entry is
+  ignored, so a stray pulse cannot drop a store that has since taken the
+  entry. An assertion checks that no such pulse arrives.
 * A store in the cycle its line's StGrant arrives on ``res_i`` still merges
   and is written under the grant's lock. Likewise a store in the cycle
   ``wake_err_i`` arrives for its entry still merges, and it is dropped with

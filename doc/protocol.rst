@@ -282,8 +282,9 @@ read wait,      fill buffer with   as above       grant error       error       
 ReadUnique      E or M; CompAck
 converted       fill buffer with   as above       grant error       error        error
                 E or M; CompAck
-upgrade wait    error              error          write M, then     error        error
-                                                  CompAck
+upgrade wait    error, and the     as CompData    write M, then     error        error
+                MSHR keeps                        CompAck
+                waiting for Comp
 victim          error              error          error             WbData from  error
                                                                     the entry;
                                                                     entry frees
@@ -299,16 +300,17 @@ answered entry  error              error          error             error       
 no entry        error              error          error             error        error
 =============== ================== ============== ================= ============ ============
 
-CompAck for CompData leaves when both beats have arrived, before the install
-(for a fill with a store or atomic target, after it, as the ordering rules
-below say), and the fill buffer entry answers snoops until the install has
-written the state. CompAck for Comp leaves only after the state pipe has
+CompAck for CompData leaves once the MSHR has taken both beats, before the
+install (for a fill with a store or atomic target, after it, as the ordering
+rules below say), and the fill buffer entry answers snoops until the install
+has written the state. CompAck for Comp leaves only after the state pipe has
 written M, because nothing else holds the grant for a snoop to see.
 
 An MSHR frees at the last beat of its CompData, so its ``txn`` can carry a new
-read before the old CompAck has left. CompAcks of one ``txn`` leave in order,
-so the home matches a CompAck to the oldest transaction on that ``txn`` that has
-had its CompData or Comp.
+read before the old CompAck has left. A CompAck held for the install is the
+exception: its ``txn`` carries nothing new until that CompAck has left.
+CompAcks of one ``txn`` leave in order, so the home matches a CompAck to the
+oldest transaction on that ``txn`` that has had its CompData or Comp.
 
 A victim buffer line frees as soon as its WbData has left the state pipe, so
 its ``txn`` can carry a new WriteBack or WriteClean while the old data beats
@@ -317,18 +319,22 @@ so the home gives each WbData beat to the oldest WbGo on that ``txn`` that
 still waits for data. A new WriteBack on the ``txn`` must not restart the beat
 count of an earlier WbGo.
 
-An error is handled the same way wherever it is found: the flit is dropped, the
-sticky protocol error bit is set and an assertion fires in simulation. The
-cache then carries on. A CompData whose grant does not fit its request and a
-Comp for an MSHR that waits for CompData are the exceptions, and the next
-section gives what happens to them. A CompData with its
-error flag set is not a protocol error: its load and atomic targets get ERROR,
-store buffer entries for the line are dropped with a sticky error and its
-address, nothing is installed and CompAck is still sent. A home that sets the
-flag on one beat only breaks the rule that it is equal in both beats. The
-cache then takes the whole CompData as flagged, and every target not yet
-answered gets ERROR, so no load gets data from the line once the cache has
-decided not to install it. Loads already answered from a clean first beat
+An error is handled the same way wherever it is found: the flit is dropped,
+the sticky protocol error bit is set and an assertion fires in simulation. The
+cache then carries on. A CompData dropped in upgrade wait leaves the MSHR
+waiting for its Comp, since the line is still held in a way and a correct home
+sends CompData for an Upgrade only after the snoop that converts it. A home
+that never sends that Comp leaves the upgrade and its targets waiting, as for
+any transaction that a faulty home does not finish. A CompData whose grant
+does not fit its request and a Comp for an MSHR that waits for CompData are
+the exceptions, and the next section gives what happens to them. A CompData
+with its error flag set is not a protocol error: its load and atomic targets
+get ERROR, store buffer entries waiting on that read are dropped with a sticky
+error and its address, nothing is installed and CompAck is still sent. A home
+that sets the flag on one beat only breaks the rule that it is equal in both
+beats. The cache then takes the whole CompData as flagged, and every target
+not yet answered gets ERROR, so no load gets data from the line once the cache
+has decided not to install it. Loads already answered from a clean first beat
 keep their data.
 
 Grant checks
@@ -387,14 +393,17 @@ waits for an answer that will not come. Grants are not checked when either
 beat carries the error flag, since such a CompData installs nothing.
 
 A Comp that reaches an MSHR waiting for CompData (a ReadShared, a ReadUnique,
-or an Upgrade already converted) before any beat has arrived is a grant error
-too. Dropping it would again leave the MSHR waiting for good, because the
-home believes the transaction answered. The MSHR takes a fill buffer line for
-it as soon as one is free, ahead of the first beat of any CompData, and frees.
-The cache sends CompAck, installs nothing, answers the load targets with
-ERROR, since there is no data, and wakes the store and atomic targets two
-cycles after it took the line, without the fill error. A Comp that arrives
-after a beat of the CompData is dropped as unexpected.
+or an Upgrade already converted) is a grant error too, as long as the MSHR has
+taken no beat of the CompData and the fabric port has accepted no beat of it
+with the error flag before the Comp's cycle. Dropping it would again leave the
+MSHR waiting for good, because the home believes the transaction answered. The
+MSHR takes a fill buffer line for it as soon as one is free, ahead of the
+first beat of any CompData, and frees. The cache sends CompAck, installs
+nothing, answers the load targets with ERROR, since there is no data, and
+wakes the store and atomic targets two cycles after it took the line, without
+the fill error. A Comp that arrives later is dropped as unexpected. A clean
+beat that the fabric port has accepted but the MSHR has not yet taken does not
+count, so its CompData is then late in the sense of the next paragraph.
 
 A home that sends the CompData after such a Comp breaks the CompAck rule
 below, because its transaction on that ``txn`` was closed by the CompAck.
