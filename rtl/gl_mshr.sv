@@ -236,6 +236,10 @@ module gl_mshr
   logic         [   NumFb-1:0]               fb_full;
   logic         [   NumFb-1:0]               fb_ack;
   logic         [   NumFb-1:0]               fb_owe;  // CompAck not yet sent, offered or held
+  logic         [   NumFb-1:0]               fb_held;  // CompAck held for the install, not yet sent
+  logic         [ NumMshr-1:0]               mshr_held;  // txn has such a CompAck
+  logic         [ NumMshr-1:0]               mshr_alloc_free;  // free and not held
+  logic                                      fill_held;  // last beat's line holds its CompAck
   logic         [   NumFb-1:0][    IdxW-1:0] fb_txn;
   logic         [   NumFb-1:0][    CntW-1:0] fb_count;
   gl_moesi_e    [   NumFb-1:0]               fb_inst_grant;
@@ -251,17 +255,31 @@ module gl_mshr
   logic                                      upgrade_amo_wake;
 
   // ALLOCATION
+  // A free MSHR whose txn has a CompAck held for an install is not given out until that
+  // CompAck has left. An Upgrade on the txn would wait behind it, the home parks WriteBacks
+  // of the upgraded line until the Upgrade's CompAck, and the held install may need the
+  // victim buffer entry of such a WriteBack.
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      mshr_held[i] = 1'b0;
+      for (int unsigned f = 0; f < NumFb; f++) begin
+        if (fb_held[f] && fb_txn[f] == IdxW'(i)) mshr_held[i] = 1'b1;
+      end
+    end
+    mshr_alloc_free = mshr_free & ~mshr_held;
+  end
+
   // The state pipe's Upgrade for the target of a line installed in S comes in the cycle
   // of its inst_done, and must not be refused by that line, which frees next.
-  logic         [   NumFb-1:0]               perm_skip_fb;
-  gl_miss_res_e [  NumReq-1:0]               alloc_res;
-  logic         [  NumReq-1:0]               to_mshr;
-  logic         [  NumReq-1:0]               to_pend;
-  logic         [  NumReq-1:0]               to_fb;
-  logic         [  NumReq-1:0][    IdxW-1:0] to_index;
-  logic         [  NumReq-1:0][   SlotW-1:0] to_slot;
-  logic         [  NumReq-1:0]               to_fresh;
-  logic         [    IdxW-1:0]               claim_index;
+  logic         [ NumFb-1:0]            perm_skip_fb;
+  gl_miss_res_e [NumReq-1:0]            alloc_res;
+  logic         [NumReq-1:0]            to_mshr;
+  logic         [NumReq-1:0]            to_pend;
+  logic         [NumReq-1:0]            to_fb;
+  logic         [NumReq-1:0][ IdxW-1:0] to_index;
+  logic         [NumReq-1:0][SlotW-1:0] to_slot;
+  logic         [NumReq-1:0]            to_fresh;
+  logic         [  IdxW-1:0]            claim_index;
 
   gl_mshr_alloc #(
     .Cfg(Cfg)
@@ -272,7 +290,7 @@ module gl_mshr
     .req_line_i    (req_line),
     .req_load_i    (req_load),
     .req_upgrade_i (req_upgrade),
-    .mshr_free_i   (mshr_free),
+    .mshr_free_i   (mshr_alloc_free),
     .mshr_busy_i   (mshr_busy),
     .mshr_open_i   (mshr_open),
     .mshr_upgrade_i(mshr_upgrade),
@@ -521,7 +539,8 @@ module gl_mshr
   logic [ NumMshr-1:0] ack_fill_owed;  // a fill on this txn still owes its CompAck
 
   // The fill buffer orders its own CompAcks on a txn by age. A fill that owes one on the txn
-  // of an upgrade is older, because it freed the MSHR before the upgrade took it.
+  // of an upgrade is older, because it freed the MSHR before the upgrade took it, and it is
+  // not held for its install, because then the txn would not have been given out.
   always_comb begin
     for (int unsigned i = 0; i < NumMshr; i++) begin
       ack_fill_owed[i] = 1'b0;
@@ -631,6 +650,8 @@ module gl_mshr
     .ack_free_index_i   (ack_free_index),
     .fail_i             (report_hit),
     .fail_index_i       (report_index),
+    .held_i             (mshr_held),
+    .dat_held_i         (fill_held),
     .failing_o          (mshr_failing),
     .fail_st_o          (drop_entry_st),
     .free_o             (mshr_free),
@@ -690,6 +711,7 @@ module gl_mshr
     .beat_data_i      (dat_flit_i.data),
     .alloc_entry_o    (fb_alloc_index),
     .line_failed_o    (fill_failed),
+    .line_held_o      (fill_held),
     .drop_i           (report_hit && mshr_has_fb[report_index]),
     .drop_entry_i     (mshr_fb[report_index]),
     .drop_st_o        (drop_fill_st),
@@ -717,6 +739,7 @@ module gl_mshr
     .full_o           (fb_full),
     .ack_o            (fb_ack),
     .owe_o            (fb_owe),
+    .held_o           (fb_held),
     .txn_o            (fb_txn),
     .count_o          (fb_count),
     .inst_grant_o     (fb_inst_grant),
@@ -843,6 +866,40 @@ module gl_mshr
   // one holder per line
   a_line_unique :
   assert property (!line_clash);
+
+  // no MSHR is busy on a txn that has a held CompAck
+  a_held_txn_idle :
+  assert property ((mshr_busy & mshr_held) == '0);
+
+  // A read gives its fill error once, at its mark or at its last beat. A report for a read
+  // that is already failing wakes no store and gives no fill error.
+  logic [NumMshr-1:0] fill_err_for;
+  logic [NumMshr-1:0] fill_err_given_q;  // until the read's last beat
+  logic [NumMshr-1:0] fill_err_given_d;
+  logic               report_again;
+
+  always_comb begin
+    fill_err_for = '0;
+    if (report_hit) fill_err_for[report_index] = 1'b1;
+    else if (fill_failed && !beat_failing) fill_err_for[dat_index] = 1'b1;
+    fill_err_given_d = fill_err_given_q | fill_err_for;
+    if (dat_take && dat_last) fill_err_given_d[dat_index] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fill_err_given_q <= '0;
+    else fill_err_given_q <= fill_err_given_d;
+  end
+
+  assign report_again = dat_err_valid_i && dat_err_txn_i[TxnW-1:IdxW] == '0 &&
+      32'(report_index) < NumMshr && mshr_failing[report_index];
+
+  a_fill_error_once :
+  assert property ((fill_err_for & fill_err_given_q) == '0);
+  a_fill_error_pulse :
+  assert property (err_fill_d == (fill_err_for != '0));
+  a_report_again_quiet :
+  assert property (report_again |-> drop_st == '0 && !fill_err_for[report_index]);
 
   // one-hot picks
   a_req_onehot :

@@ -37,31 +37,33 @@ module gl_mshr_entry
   input gl_ld_kill_t kill_i,
 
   // EVENTS
-  input logic              req_valid_i,          // a flit is shown on REQ
-  input logic              req_fire_i,
-  input logic [  IdxW-1:0] req_index_i,
-  input logic              upg_convert_i,
-  input logic [ MshrW-1:0] upg_convert_index_i,
-  input logic              dat_take_i,
-  input logic [  IdxW-1:0] dat_index_i,
-  input logic              dat_beat_i,
-  input logic              dat_last_i,
-  input logic [FbIdxW-1:0] dat_fb_i,
-  input logic              comp_take_i,
-  input logic              comp_void_i,          // Comp for a read, taken as a grant error
-  input logic [  IdxW-1:0] comp_index_i,
-  input logic              void_take_i,          // voided read hands its list over
-  input logic [  IdxW-1:0] void_index_i,
-  input logic [  IdxW-1:0] list_index_i,
-  input logic              inst_fire_i,          // upgrade install taken
-  input logic [  IdxW-1:0] inst_index_i,
-  input logic              inst_done_i,          // upgrade install written
-  input logic [  IdxW-1:0] inst_done_index_i,
-  input logic              inst_done_taken_i,    // and its store or atomic granted
-  input logic              ack_free_i,           // upgrade CompAck sent
-  input logic [  IdxW-1:0] ack_free_index_i,
-  input logic              fail_i,               // a flagged beat reported for a read
-  input logic [  IdxW-1:0] fail_index_i,
+  input logic               req_valid_i,          // a flit is shown on REQ
+  input logic               req_fire_i,
+  input logic [   IdxW-1:0] req_index_i,
+  input logic               upg_convert_i,
+  input logic [  MshrW-1:0] upg_convert_index_i,
+  input logic               dat_take_i,
+  input logic [   IdxW-1:0] dat_index_i,
+  input logic               dat_beat_i,
+  input logic               dat_last_i,
+  input logic [ FbIdxW-1:0] dat_fb_i,
+  input logic               comp_take_i,
+  input logic               comp_void_i,          // Comp for a read, taken as a grant error
+  input logic [   IdxW-1:0] comp_index_i,
+  input logic               void_take_i,          // voided read hands its list over
+  input logic [   IdxW-1:0] void_index_i,
+  input logic [   IdxW-1:0] list_index_i,
+  input logic               inst_fire_i,          // upgrade install taken
+  input logic [   IdxW-1:0] inst_index_i,
+  input logic               inst_done_i,          // upgrade install written
+  input logic [   IdxW-1:0] inst_done_index_i,
+  input logic               inst_done_taken_i,    // and its store or atomic granted
+  input logic               ack_free_i,           // upgrade CompAck sent
+  input logic [   IdxW-1:0] ack_free_index_i,
+  input logic               fail_i,               // a flagged beat reported for a read
+  input logic [   IdxW-1:0] fail_index_i,
+  input logic [NumMshr-1:0] held_i,               // txn has a CompAck held for an install
+  input logic               dat_held_i,           // the last beat's line holds its CompAck
 
   // MSHR STATUS
   output logic       [NumMshr-1:0]               free_o,
@@ -254,18 +256,22 @@ module gl_mshr_entry
   end
 
   assign pend_used_o  = pend_used_q;
-  assign pend_claim_o = pend_used_q != '0 && |free_o;
+  assign pend_claim_o = pend_used_q != '0 && |(free_o & ~held_i);
 
   // FREES AND QUEUE HEAD
+  // The head does not take an MSHR whose txn is left with a held CompAck, because an Upgrade
+  // behind that CompAck can close a loop through the victim buffer and the home.
   logic            fill_free;  // last beat frees the MSHR
+  logic            fill_hand;  // and the queue head may take it
   logic            head_move;
   logic [IdxW-1:0] head_index;
 
   always_comb begin
     fill_free = dat_take_i && dat_last_i;
-    head_move = pend_used_q != '0 && (pend_claim_o || fill_free || ack_free_i);
+    fill_hand = fill_free && !dat_held_i;
+    head_move = pend_used_q != '0 && (pend_claim_o || fill_hand || ack_free_i);
     if (pend_claim_o) head_index = claim_index_i;
-    else if (fill_free) head_index = dat_index_i;
+    else if (fill_hand) head_index = dat_index_i;
     else head_index = ack_free_index_i;
   end
 

@@ -35,6 +35,7 @@ module gl_mshr_fill
   input  logic      [ BeatW-1:0] beat_data_i,
   output logic      [FbIdxW-1:0] alloc_entry_o,
   output logic                   line_failed_o,      // this last beat ends a failed fill
+  output logic                   line_held_o,        // this last beat's line holds its CompAck
 
   // STORES OF A FAILING READ, FROM ITS OPEN LINE
   input  logic              drop_i,
@@ -74,6 +75,7 @@ module gl_mshr_fill
   output logic      [NumFb-1:0]           full_o,
   output logic      [NumFb-1:0]           ack_o,         // CompAck offered
   output logic      [NumFb-1:0]           owe_o,         // CompAck not yet sent
+  output logic      [NumFb-1:0]           held_o,        // CompAck held, not yet sent
   output logic      [NumFb-1:0][IdxW-1:0] txn_o,
   output logic      [NumFb-1:0][CntW-1:0] count_o,
   output gl_moesi_e [NumFb-1:0]           inst_grant_o,  // as decided at the first beat
@@ -161,6 +163,8 @@ module gl_mshr_fill
   logic      [NumFb-1:0]               ack_d;
   logic      [NumFb-1:0]               ack_hold_q;  // CompAck waits for the install
   logic      [NumFb-1:0]               ack_hold_d;
+  logic      [NumFb-1:0]               held_q;  // ack_hold_q until the CompAck has left
+  logic      [NumFb-1:0]               held_d;
   logic      [NumFb-1:0][   NumFb-1:0] ahead_q;  // older lines on the txn that owe a CompAck
   logic      [NumFb-1:0][   NumFb-1:0] ahead_d;
   gl_tgt_t   [NumFb-1:0][  NumTgt-1:0] tgt_q;
@@ -200,6 +204,7 @@ module gl_mshr_fill
       grant_code_o[f] = grant_code_q[f];
       ack_o[f]        = ack_q[f] & ~ack_hold_q[f] & ~(|ahead_q[f]);
       owe_o[f]        = ack_q[f];
+      held_o[f]       = held_q[f];
       fb_perm_o[f]    = perm_of(tgt_q[f], count_q[f]);
       txn_o[f]        = txn_q[f];
       count_o[f]      = count_q[f];
@@ -301,6 +306,7 @@ module gl_mshr_fill
     txn_d        = txn_q;
     ack_d        = ack_q;
     ack_hold_d   = ack_hold_q;
+    held_d       = held_q;
     ahead_d      = ahead_q;
     tgt_d        = tgt_q;
     dead_d       = dead_q;
@@ -315,7 +321,10 @@ module gl_mshr_fill
         st_d[f]       = FbDrain;
         ack_hold_d[f] = 1'b0;
       end
-      if (ack_fire_i && ack_entry_i == FbIdxW'(f)) ack_d[f] = 1'b0;
+      if (ack_fire_i && ack_entry_i == FbIdxW'(f)) begin
+        ack_d[f]  = 1'b0;
+        held_d[f] = 1'b0;
+      end
       if (st_q[f] == FbDrain && !answers_left[f] && !ack_q[f]) st_d[f] = FbFree;
     end
 
@@ -368,6 +377,7 @@ module gl_mshr_fill
       inst_grant_d[alloc_entry_o] = MoesiI;
       ack_d[alloc_entry_o]        = 1'b1;
       ack_hold_d[alloc_entry_o]   = 1'b0;
+      held_d[alloc_entry_o]       = 1'b0;
       ahead_d[alloc_entry_o]      = owing_on(void_txn_i);
     end
 
@@ -396,10 +406,12 @@ module gl_mshr_fill
     if (beat_valid_i && beat_last_i) begin
       ack_hold_d[beat_entry_i] = !(|err_d[beat_entry_i]) &&
           (fb_perm_o[beat_entry_i].valid || perm_merge[beat_entry_i]);
+      held_d[beat_entry_i] = ack_hold_d[beat_entry_i];
     end
   end
 
   assign line_failed_o = beat_valid_i && beat_last_i && (|err_d[beat_entry_i]);
+  assign line_held_o   = beat_valid_i && beat_last_i && ack_hold_d[beat_entry_i];
 
   // NOTICE ORDER
   // A mark from the state pipe covers every live load target whose line had both beats in
@@ -490,6 +502,7 @@ module gl_mshr_fill
       txn_q            <= '0;
       ack_q            <= '0;
       ack_hold_q       <= '0;
+      held_q           <= '0;
       ahead_q          <= '0;
       done_q           <= '0;
       marked_q         <= '0;
@@ -506,6 +519,7 @@ module gl_mshr_fill
       txn_q            <= txn_d;
       ack_q            <= ack_d;
       ack_hold_q       <= ack_hold_d;
+      held_q           <= held_d;
       ahead_q          <= ahead_d;
       done_q           <= done_d;
       marked_q         <= marked_d;
@@ -609,6 +623,19 @@ module gl_mshr_fill
   end
   a_ahead_owing :
   assert property (ahead_stray == '0);
+  // A txn with a held CompAck is not allocated, so no line waits behind one, and a held line
+  // owes its CompAck and has no newer line on its txn.
+  logic [NumFb-1:0] held_stray;
+  always_comb begin
+    for (int unsigned f = 0; f < NumFb; f++) begin
+      held_stray[f] = (held_q[f] && !ack_q[f]) || (ack_hold_q[f] && !held_q[f]);
+      for (int unsigned g = 0; g < NumFb; g++) begin
+        if (ahead_q[f][g] && held_q[g]) held_stray[f] = 1'b1;
+      end
+    end
+  end
+  a_none_behind_held :
+  assert property (held_stray == '0);
   // a held CompAck belongs to a line that still waits for its install
   logic [NumFb-1:0] hold_stray;
   always_comb begin

@@ -34,6 +34,8 @@ module gl_mshr_tb;
   localparam int HoldCycles = 64;
   // a refused store asks again after its back-off and the state pipe's stages
   localparam int StoreRetryGap = 8;
+  // the held CompAck run sends one miss at a time until this cycle, then many
+  localparam int HeldQuietEnd = 3000;
 
   // DUT CONNECTIONS
   logic                                          clk;
@@ -210,6 +212,7 @@ module gl_mshr_tb;
   bit    grant_mode;
   bit    order_mode;
   bit    prompt_mode;
+  bit    held_mode;
   bit    fail_mode;
   bit    issuing;
 
@@ -333,6 +336,7 @@ module gl_mshr_tb;
   gl_moesi_e snoop_check_state;
   logic [LineW-1:0] snoop_check_line;
   bit err_fill_seen;
+  bit err_fill_due;  // one fill error pulse expected in the next cycle
   logic [LineW-1:0] err_fill_first;
   int err_fill_cycle;
 
@@ -368,7 +372,7 @@ module gl_mshr_tb;
   int n_void_convert;
   int n_void_late;  // CompData beats after such a Comp, dropped
   int n_send_convert;  // upgrade converted before REQ and sent as ReadUnique
-  int n_ack_behind;  // upgrade CompAck owed while an older fill on its txn holds its own
+  int n_ack_behind;  // upgrade CompAck owed while an older fill on its txn owes its own
   int n_ack_past_install;  // fill CompAck due on a txn whose older fill is still installing
   int n_upgrade_data;  // CompData beats for an upgrade that waits for Comp, dropped
   int n_fail_marks;  // reads marked failing by a report
@@ -380,6 +384,10 @@ module gl_mshr_tb;
   int n_fail_merge;  // a store that merged in the cycle of the mark, dropped with it
   int n_fail_refused;  // requests refused by a failing read
   int n_reports_ignored;  // flagged beats reported for no read that waits for them
+  int n_reports_again;  // flagged beats reported for a read already failing
+  int n_alloc_beside_held;  // miss took an MSHR while the only other free ones were held
+  int n_alloc_past_held;  // miss took an MSHR while a free one was held
+  int n_head_past_held;  // queue head passed over an MSHR freed with a held CompAck
 
   // an upgrade converted while it waits for REQ, driven this cycle
   miss_c send_convert_miss;
@@ -523,7 +531,9 @@ module gl_mshr_tb;
       return;
     end
     // one miss at a time, so each takes the MSHR, and the txn, of the fill before it
-    if (prompt_mode && (mshr_used != 0 || pend_fifo.size() != 0)) return;
+    if ((prompt_mode || (held_mode && cyc < HeldQuietEnd)) &&
+        (mshr_used != 0 || pend_fifo.size() != 0))
+      return;
 
     // loads, retried ones first in the stream and starvation runs
     for (int p = 0; p < NumPipes; p++) begin
@@ -824,6 +834,22 @@ module gl_mshr_tb;
     return 1'b0;
   endfunction
 
+  // Txns with a fill CompAck held for its install and not yet sent. Their MSHRs are free and
+  // not given out until that CompAck has left.
+  function automatic int held_txns();
+    int count;
+    count = 0;
+    for (int t = 0; t < NumMshr; t++) begin
+      foreach (fill_ack_owed[t][k]) begin
+        if (fill_ack_owed[t][k].ack_held) begin
+          count++;
+          break;
+        end
+      end
+    end
+    return count;
+  endfunction
+
   // An Upgrade takes only an MSHR. A permission miss refused for room holds loads off new
   // entries until a permission miss takes one, or for HoldCycles after the last such refusal.
   task automatic check_requests();
@@ -834,7 +860,9 @@ module gl_mshr_tb;
     bit held;
     bit perm_refused_room;
     bit perm_entered;
-    free_start        = NumMshr - mshr_used;
+    int blocked;
+    blocked           = held_txns();
+    free_start        = NumMshr - mshr_used - blocked;
     queue_start       = pend_fifo.size();
     claim             = (queue_start > 0 && free_start > 0) ? 1 : 0;
     queued            = 0;
@@ -876,8 +904,9 @@ module gl_mshr_tb;
         end
       end else if (is_load && held) begin
         expect_res = MissRetry;
-        if (NumMshr - mshr_used - claim > 0 || NumPend - queue_start - queued > 0) n_loads_held++;
-      end else if (NumMshr - mshr_used - claim > 0) begin
+        if (NumMshr - mshr_used - blocked - claim > 0 || NumPend - queue_start - queued > 0)
+          n_loads_held++;
+      end else if (NumMshr - mshr_used - blocked - claim > 0) begin
         expect_res = MissAlloc;
       end else if (!(!is_load && perm_req.upgrade) && NumPend - queue_start - queued > 0) begin
         expect_res = MissQueue;
@@ -885,6 +914,10 @@ module gl_mshr_tb;
         expect_res = MissRetry;
         if (!is_load) perm_refused_room = 1'b1;
         if (!is_load && perm_req.upgrade && NumPend - queue_start - queued > 0) n_upgrade_refused++;
+      end
+      if (expect_res == MissAlloc && blocked != 0) begin
+        n_alloc_past_held++;
+        if (mshr_used == 0) n_alloc_beside_held++;
       end
       if (!is_load && (expect_res == MissAlloc || expect_res == MissQueue)) begin
         perm_entered = 1'b1;
@@ -1202,6 +1235,16 @@ module gl_mshr_tb;
     index = int'(req_flit.txn);
     if (index >= NumMshr) fail($sformatf("REQ txn %0d is no MSHR", index));
     else if (by_txn[index] != null) fail($sformatf("REQ txn %0d is already in use", index));
+    else begin
+      foreach (fill_ack_owed[index][k]) begin
+        if (fill_ack_owed[index][k].ack_held)
+          fail($sformatf(
+               "REQ on txn %0d, whose CompAck for line %h is held for its install",
+               index,
+               fill_ack_owed[index][k].line
+               ));
+      end
+    end
     if (req_flit.op != m.op)
       fail($sformatf("REQ op %s, reference %s", req_flit.op.name(), m.op.name()));
     if (m.op == ReqUpgrade) begin
@@ -1314,13 +1357,16 @@ module gl_mshr_tb;
       m.full_cycle  = cyc;
       by_txn[m.txn] = null;
       mshr_used--;
-      frees++;
+      // the queue head does not take an MSHR whose txn keeps a held CompAck
       m.ack_held = !fill_fails(m) && (m.stores.size() != 0 || m.amo);
+      if (!m.ack_held) frees++;
+      else if (pend_fifo.size() != 0) n_head_past_held++;
       owe_ack(m, m.txn);
       n_fills++;
       if (cyc >= StreamStart && cyc < StreamEnd) window_fills++;
       if (fill_fails(m)) begin
         n_error_fills++;
+        if (!m.failing) err_fill_due = 1'b1;
         m.phase      = PhDone;
         m.wake_cycle = cyc;
         active.delete(m.line);
@@ -1454,6 +1500,7 @@ module gl_mshr_tb;
     if (order_mode && inst.kind == InstFill && m.ack_held) d.due = cyc + urand(20, 60);
     if (prompt_mode && inst.kind == InstFill && chance(60)) d.due = cyc + urand(20, 60);
     if (fail_mode && inst.kind == InstFill && chance(70)) d.due = cyc + urand(30, 90);
+    if (held_mode && inst.kind == InstFill && m.ack_held) d.due = cyc + urand(30, 150);
     d.miss = m;
     dones.push_back(d);
   endtask
@@ -1473,11 +1520,12 @@ module gl_mshr_tb;
           upg_ack_owed[m.txn] = m;
           m.ack_cycle = cyc;
           m.ack_passed = 0;
+          // a fill that owes its CompAck on the txn is older, and never held for its install
+          if (fill_ack_owed[m.txn].size() != 0) n_ack_behind++;
           foreach (fill_ack_owed[m.txn][j]) begin
-            if (ack_waits(fill_ack_owed[m.txn][j])) begin
-              n_ack_behind++;
-              break;
-            end
+            if (fill_ack_owed[m.txn][j].ack_held)
+              fail($sformatf(
+                   "upgrade CompAck on txn %0d owed behind a CompAck held for an install", m.txn));
           end
         end
         dones.delete(k);
@@ -1606,12 +1654,17 @@ module gl_mshr_tb;
     if (!dat_err_valid) return;
     txn = int'(dat_err_txn);
     m   = txn < NumMshr ? by_txn[txn] : null;
+    if (m != null && m.failing && !m.beats[dat_err_beat]) begin
+      n_reports_again++;
+      return;
+    end
     if (m == null || !m.requested || m.upgrade || m.voided || m.failing ||
         m.beats[dat_err_beat]) begin
       n_reports_ignored++;
       return;
     end
     m.failing    = 1'b1;
+    err_fill_due = 1'b1;
     m.fail_cycle = cyc;
     n_fail_marks++;
     if (m.beats == 2'b00) n_fail_before_beat++;
@@ -1688,6 +1741,10 @@ module gl_mshr_tb;
   endtask
 
   task automatic check_status();
+    // one fill error pulse for each failed read, at its mark or its last beat
+    if (err_fill_pulse != err_fill_due)
+      fail($sformatf("fill error pulse %0b, reference %0b", err_fill_pulse, err_fill_due));
+    err_fill_due = 1'b0;
     // one pulse for each cycle with a bad flit or a grant error, and no other
     if (proto_expect) begin
       if (!err_proto_pulse) fail("unexpected flit or grant error did not pulse the protocol error");
@@ -1850,6 +1907,7 @@ module gl_mshr_tb;
     kill_last_hit_full = 1'b0;
     snoop_check_index = -1;
     err_fill_seen = 1'b0;
+    err_fill_due = 1'b0;
     for (int i = 0; i < NumMshr; i++) begin
       by_txn[i] = null;
       fill_ack_owed[i].delete();
@@ -1878,7 +1936,7 @@ module gl_mshr_tb;
     drive_state_pipe();
     #1;
     check_voids();
-    free_start  = NumMshr - mshr_used;
+    free_start  = NumMshr - mshr_used - held_txns();
     queue_start = pend_fifo.size();
     frees       = 0;
     check_status();
@@ -1966,6 +2024,7 @@ module gl_mshr_tb;
     starve_mode = test == "starve";
     order_mode  = test == "ack_order";
     prompt_mode = test == "ack_prompt";
+    held_mode   = test == "ack_hold";
     fail_mode   = test == "fill_error";
     p_issue     = 60;
     p_perm      = 12;
@@ -2023,8 +2082,8 @@ module gl_mshr_tb;
       lat_min   = 100;
       lat_max   = 150;
     end
-    // short fills reuse MSHRs while the installs of lines with a store wait, and upgrades
-    // get their Comp behind them
+    // short fills reuse MSHRs while the installs of lines with a store wait, so new misses and
+    // upgrades must pass over the txns whose CompAck those installs hold
     if (order_mode) begin
       p_perm    = 30;
       p_upgrade = 60;
@@ -2040,6 +2099,17 @@ module gl_mshr_tb;
       p_upgrade = 40;
       lat_min   = 3;
       lat_max   = 15;
+    end
+    // Fills with a store target wait long for their install. One miss at a time first, so the
+    // next miss finds the held fill's MSHR free, then enough misses to fill the MSHRs and the
+    // queue, so the queue head meets a last beat that holds its CompAck.
+    if (held_mode) begin
+      p_issue   = 60;
+      p_perm    = 40;
+      p_hot     = 20;
+      p_upgrade = 40;
+      lat_min   = 3;
+      lat_max   = 40;
     end
     // Many flagged CompData and stores, while long installs keep the fill buffer full and
     // first beats wait at the head of DAT in.
@@ -2146,12 +2216,17 @@ module gl_mshr_tb;
     if (test == "upgrade_full" && (n_upgrade_refused == 0 || n_unique_queued == 0))
       fail("Upgrade run missed one of its cases");
     $display(
-        "upgrade CompAcks owed behind a fill's held CompAck %0d, fill CompAcks owed while an older fill on the txn installs %0d",
+        "upgrade CompAcks owed behind a fill's CompAck %0d, fill CompAcks owed while an older fill on the txn installs %0d",
         n_ack_behind, n_ack_past_install);
-    if (order_mode && n_ack_behind == 0)
-      fail("CompAck order run never had an upgrade behind a held fill");
     if (prompt_mode && n_ack_past_install == 0)
       fail("CompAck run never owed one while an older fill on its txn installed");
+    $display(
+        "held CompAcks: misses allocated past one %0d (%0d with every other MSHR free), last beats passed over by the queue head %0d",
+        n_alloc_past_held, n_alloc_beside_held, n_head_past_held);
+    if (held_mode && (n_alloc_past_held == 0 || n_alloc_beside_held == 0 || n_head_past_held == 0))
+      fail("held CompAck run missed one of its cases");
+    if (order_mode && (n_alloc_past_held == 0 || n_head_past_held == 0))
+      fail("CompAck order run never passed over a txn with a held CompAck");
     if (grant_mode) begin
       $display(
           "bad grants taken: M to ReadShared %0d, S to ReadUnique %0d, S to a converted upgrade %0d, I, O or unused %0d",
@@ -2180,13 +2255,13 @@ module gl_mshr_tb;
         fail("grant run never sent a bad grant with the error flag");
     end
     $display(
-        "fill error reports: reads marked %0d (%0d before any beat, %0d after the first, %0d with the last, %0d while DAT in held another first beat), stores dropped %0d (%0d merged in the cycle of the mark), requests refused %0d, reports ignored %0d",
+        "fill error reports: reads marked %0d (%0d before any beat, %0d after the first, %0d with the last, %0d while DAT in held another first beat), second reports for a failing read %0d, stores dropped %0d (%0d merged in the cycle of the mark), requests refused %0d, reports ignored %0d",
         n_fail_marks, n_fail_before_beat, n_fail_in_line, n_fail_at_last, n_fail_blocked,
-        n_fail_stores, n_fail_merge, n_fail_refused, n_reports_ignored);
+        n_reports_again, n_fail_stores, n_fail_merge, n_fail_refused, n_reports_ignored);
     if (fail_mode && (n_fail_marks == 0 || n_fail_before_beat == 0 || n_fail_in_line == 0 ||
                       n_fail_at_last == 0 ||
                       n_fail_blocked == 0 || n_fail_stores == 0 || n_fail_merge == 0 ||
-                      n_fail_refused == 0))
+                      n_fail_refused == 0 || n_reports_again == 0))
       fail("fill error run missed one of its cases");
     if (inject_mode) begin
       $display(
