@@ -589,9 +589,10 @@ buffer and the DAT in queue are doing:
 * A load whose request transfers 3 or more cycles after that beat is never
   answered ERROR by that CompData.
 * An atomic whose request transfers 2 cycles before that beat, or later, is
-  never answered ERROR by that CompData. An atomic asks for its line only
-  after the store buffer has emptied, so its permission miss reaches the
-  MSHRs 4 or more cycles after its request.
+  never answered ERROR by that CompData. An atomic waits for the store
+  buffer to be empty before it asks the state pipe for its line, and its
+  permission miss reaches the MSHRs 4 or more cycles after its request
+  transfers.
 
 Such a store takes a new entry, which asks for the line again once the
 failed read has ended, and such a load gets RETRY or misses again. Such an

@@ -188,7 +188,7 @@ Permission misses of stores and atomics arrive on ``perm_valid_i`` and
   fill buffer line is not allocated, to a load miss, a permission miss or the
   pending-miss queue head, until that CompAck has left. The queue head
   therefore does not take the MSHR at the last beat of a fill that holds its
-  CompAck, and takes another free MSHR instead. Without the rule an Upgrade
+  CompAck, and waits for another free MSHR. Without the rule an Upgrade
   could reuse the ``txn`` and have its CompAck wait behind the held one. The
   home parks WriteBacks of the upgraded line until that CompAck, and the
   held fill's install may wait for a victim buffer entry that waits for its
