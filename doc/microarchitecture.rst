@@ -343,8 +343,8 @@ carries the same responses as with a kill applied at once.
 
 Every write of a target slot in t+1 takes precedence over the marks. This
 covers a merge, a new MSHR or queue entry, the queue head that moves into an
-MSHR, and the list that a first beat or a read answered by Comp writes into
-a fill buffer line. A list that moves in t+1 carries the marks computed from its
+MSHR, and the list that a first beat or a read answered by Comp writes into a
+fill buffer line. A list that moves in t+1 carries the marks computed from its
 own registered targets. A merge in t+1 is never covered. A covered load that
 is still in the pipe has its live bit cleared at the end of t and sends no
 miss in t+1, and a request that reuses a covered id transfers in t+1 at the
@@ -421,8 +421,8 @@ accepts the flagged beat.
   so a Comp behind it is taken as a grant error and the beats arrive late
   (chapter "Fabric protocol", section "Grant checks").
 
-The bound that the interface chapter gives in section "Committed stores"
-follows from these cycles, with the flag on the last beat only as the worst
+The bounds that the interface chapter gives in section "Committed stores"
+follow from these cycles, with the flag on the last beat only as the worst
 case.
 
 REQ order in the fabric port
