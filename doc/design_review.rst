@@ -10,11 +10,14 @@ pipe", sections "Install grant", "Line locks" and "Owed data", and chapter
 "Fabric protocol", section "Grant checks"), R33 to R39 from the review of the
 registered store buffer results (chapter "Microarchitecture", section "Store
 buffer", and chapter "State pipe", sections "Install grant", "Line locks" and
-"Model"), R40 from the top-level grant tests, and R41 to R47 from the review
-of the registered kill (chapter "Microarchitecture", section "Kill in the
-MSHRs"). In R33 to R39 the cycle t is the T1 grant, so the result is on
-``res_i`` in t+1 and in the store buffer's result register in t+2. In R41 to
-R47 the cycle t is the cycle of the kill on ``ld_kill_valid_i``. The last
+"Model"), R40 from the top-level grant tests, R41 to R47 from the review of
+the registered kill (chapter "Microarchitecture", section "Kill in the
+MSHRs"), and R48 to R58 from the review of the owed data slot per snoop id
+and of the fill error report (chapter "State pipe", section "Owed data", and
+chapter "Microarchitecture", section "Fill errors in the MSHRs"). In R33 to
+R39 the cycle t is the T1 grant, so the result is on ``res_i`` in t+1 and in
+the store buffer's result register in t+2. In R41 to R47 the cycle t is the
+cycle of the kill on ``ld_kill_valid_i``. The last
 column names the tests and model runs that cover the case. ``make model``
 covers a finding when its model checks the rule. Where a switch is named, the
 model with that rule switched off finds the failing case (see the chapters
@@ -556,3 +559,105 @@ failure.
        kills a target from three cycles before its response to the cycle of
        the response, and fails a response of a covered load in the cycle it
        transfers.
+   * - R48
+     - Both beats of a CompData carry the error flag, so the fabric port
+       reports the read twice. Marked failing again, the read would wake its
+       store targets a second time, and the store buffer could drop a store
+       to another line that took the freed entry in the meantime.
+     - high
+     - A report for a read that is already failing changes nothing: no
+       second store wake and no second ``err_fill_o`` pulse. The store
+       buffer also ignores an error wake for an entry that does not wait on
+       an MSHR.
+     - Assertions in ``gl_mshr`` in every test. ``mshr_fill_error_*``
+       counts reads with two flagged beats and checks one ``err_fill_o``
+       pulse per failed read. ``top_*_store_after_error_fill``.
+   * - R49
+     - A faulty home answers an Upgrade that no snoop converted with
+       CompData. Dropped, the CompData leaves the MSHR waiting for a Comp
+       that may never come.
+     - medium
+     - None in the design. The flit is dropped with ``PROTOCOL`` set and
+       the MSHR keeps waiting for its Comp, like any transaction a faulty
+       home does not finish. The protocol chapter's responses table and the
+       microarchitecture chapter say so.
+     - ``mshr_proto_*`` and ``top_*_compdata_upgrade_wait``, in which the
+       real Comp follows and the store is performed.
+   * - R50
+     - "A beat has arrived" meant a beat accepted at the port for a flagged
+       beat and a beat taken by the MSHR for a clean one, so a Comp behind
+       a clean beat in the receive buffer had two readings.
+     - medium
+     - The text now states the rule as built: a Comp is taken as a grant
+       error only while the MSHR has taken no beat and the port has
+       reported no flagged beat. A clean beat still in the receive buffer
+       does not count.
+     - ``mshr_proto_*``. The case of a Comp behind a clean beat is listed
+       in the README's known issues.
+   * - R51
+     - The owed data figures of the state pipe chapter came from the design
+       with eight owed slots.
+     - medium
+     - ``coh_owed_bound`` was run again with a slot per snoop id and the
+       figures replaced.
+     - ``coh_owed_bound``, ``coh_many_owed_lines`` and
+       ``top_*_owed_lines_snoop_bound``.
+   * - R52
+     - The interface row called a snoop on any line with data still owed an
+       error, but data already copied to a snoop data buffer or held in a
+       victim buffer line is not checked, so such a snoop is answered.
+     - medium
+     - The row names the owing condition (data still in its way or fill
+       buffer line) and says that other breaches of H6 are answered from the
+       tables.
+     - ``coh_owing_snoop_dropped`` and ``top_*_snoop_owing_line``.
+   * - R53
+     - Snoop A waits in a wait slot, and a later snoop B with the same id
+       passes T1 first and leaves its data owed. A is then dropped, although
+       the text said the later snoop is dropped.
+     - medium
+     - The text says that of two snoops with one id, the one that reaches
+       T1 second is dropped, whichever arrived first.
+     - None. Both snoops come from a home that breaks H6, and no test
+       sends them in this order.
+   * - R54
+     - The home drops the link while the cache owes data under id 5, ends
+       that snoop, and reuses id 5 after the new handshake. The cache drops
+       the new snoop, and the old SnpData later arrives under id 5.
+     - medium
+     - H6 and the interface chapter's "Reset of the home" say that a snoop
+       stays open across a drop of the link until its SnpResp and any
+       SnpData have arrived, since the cache keeps and sends them.
+     - None. No test drops the link while data is owed.
+   * - R55
+     - Atomics had no bound for a fill error, while loads and stores had.
+     - low
+     - The interface chapter states that an atomic whose request transfers 2
+       or more cycles before the last beat, or later, is never answered
+       ERROR by that CompData.
+     - None. No test sends an atomic near a failed fill's last beat.
+   * - R56
+     - "Is performed" and "entries for the line are dropped" promised more
+       than the design does, since a later CompData can fail too and only
+       entries waiting on the failed read are dropped.
+     - low
+     - The texts say "is not dropped by that CompData" and "entries waiting
+       on that read".
+     - ``top_*_store_after_error_fill``.
+   * - R57
+     - The new RETRY row contradicted a load handed over one cycle after the
+       port's report, which still joins the read, and the term "voided read"
+       was not defined.
+     - low
+     - The row refers to the bound, and the term is replaced by "read
+       answered by Comp".
+     - ``mshr_fill_error_*``.
+   * - R58
+     - A dropped snoop was still said to clear a reservation, to count
+       against the 32-cycle bound and to find its owed slot after reset.
+     - low
+     - The interface chapter excludes dropped snoops from the reservation
+       rule and the bound, and names the owed slots and owing flags in the
+       reset list.
+     - ``coh_owing_snoop_dropped``. No test checks the owed slots across a
+       reset.
