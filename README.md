@@ -92,11 +92,26 @@ physical address and one clock and reset. The configuration is the struct
 - The MSHRs check the state that every CompData grants. A grant that does
   not fit its read is taken, flagged in `ERR_STATUS.PROTOCOL`, and installed
   as a state the home can hold for this cache (chapter "Fabric protocol",
-  section "Grant checks").
+  section "Grant checks"). Other flits that the protocol makes errors (a
+  CompData for an upgrade that waits for Comp, a WbGo or WbStale that its
+  victim buffer entry does not expect, a snoop that meets owed data) are
+  dropped with the same flag.
+- A CompAck for a CompData leaves as soon as both beats are in, unless the
+  fill has a store or atomic target, in which case it waits for the install.
+  An MSHR whose txn still has such a CompAck waiting is not allocated, so no
+  later CompAck on the txn queues behind an install.
 - A snoop that owes data and finds no free snoop data buffer line is answered
-  at once. Owed lines are read out oldest first, ahead of new snoops, within
-  a stated bound once DAT out accepts (chapter "State pipe", section "Owed
-  data").
+  at once, and its data waits in its way or fill buffer line. Every snoop id
+  has an owed data slot of its own, so a snoop needs only an RSP slot to be
+  admitted, however many lines owe data behind a stopped DAT out. Owed lines
+  are read out oldest first, ahead of new snoops, within a stated bound once
+  DAT out accepts (chapter "State pipe", section "Owed data").
+- The fabric port reports every DAT in beat with the error flag in the cycle
+  after it accepts it. The MSHRs mark that read failing at once, drop its
+  store targets and give it no new target, so a store that transfers 3 or
+  more cycles after the last beat of a failed CompData is not dropped by it,
+  whatever the fill buffer and the DAT in queue are doing (chapter
+  "Microarchitecture", section "Fill errors in the MSHRs").
 - `gl_fab` holds the six links (REQ, SNP, RSP in and out, DAT in and out) with
   credit counters and the link handshake that brackets a reset of the cache.
 
@@ -715,9 +730,12 @@ next to the target or test that printed them. `make model`, `make synth`,
 `make pnr` and the netlist simulations run outside CI, and what they have
 covered is given under Verification and Synthesis and layout.
 
-The latest change to the RTL registered the kill in the MSHRs. Every figure
-of `make ci` under Verification, and the synthesis of both builds, were
-taken on that RTL.
+The latest changes to the RTL mended the order of CompAcks on one `txn`, the
+snoop bound with many owed lines, the order of atomics after stores, the
+handling of inbound flits that the protocol makes errors, and the window in
+which a fill error drops stores. Every figure of `make ci` under
+Verification was taken on that RTL, and the synthesis and layout figures say
+which revision they come from.
 
 The tests that fail, the targets that are missed or not measured, and the
 parts not yet run are listed under Known issues.
@@ -740,8 +758,11 @@ Cover points that no test reaches yet are listed with their reasons in
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
 | The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 5 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
 | WbData and SnpData from a victim buffer line have no stated bound | They rank below the snoop data buffer lines at DAT out. |
-| A CompData that follows a Comp taken as a grant error can be taken by the next read | Once the MSHR carries a new read on the same `txn`, late beats of the voided read look like the new read's data. The protocol chapter, section "Grant checks", says so. |
-| A snoop reserves an owed-data slot (8) besides its RSP slot | Snoops stop at T0 once eight owed lines wait behind a stopped DAT out. |
+| A CompData that follows a Comp taken as a grant error can be taken by the next read | Once the MSHR carries a new read on the same `txn`, late beats of the read answered by Comp look like the new read's data. A Comp that arrives while a clean beat of the read still waits in the DAT in receive buffer is taken this way too, because only beats taken by the MSHR or flagged beats reported by the port count. The protocol chapter, section "Grant checks", says so. |
+| Owed snoop data can wait up to 1,567 cycles (1,237 in the small build) once DAT out accepts | Every snoop id can owe data at once, and DAT out sends one line every two cycles, so the last of 64 owed lines waits behind 63 others (chapter "State pipe", section "Owed data"). The home keeps those lines busy meanwhile. The longest wait in `coh_owed_bound` was 167 cycles. |
+| Some findings of the review of the owed slots and the fill error report have no test | Design review rows R53 (a snoop in a wait slot and a later snoop with its id), R54 (a link drop while data is owed), R55 (an atomic near a failed fill's last beat) and R58 (owed slots across a reset) are stated in the chapters but no test reaches them. |
+| Assertions are off around each faulty flit in the protocol error tests | Verilator ignores the scope of `$assertoff`, so the unit and top-level tests that send a flit the protocol makes an error switch every assertion off for a few cycles (40 in the top-level tests) around it. Only the port checks and the reference model run in that window. |
+| No test checks `sb_empty_o` after a misaligned store | The interface chapter says it falls for one cycle. The top-level testbench checks the level only after aligned stores. |
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
 | `gl_coh.sv`, `gl_mshr.sv`, `gl_l1d.sv` and `gl_amo.sv` are past about 600 lines | Most of their length is ports, wiring between the stage and buffer modules, and assertion blocks; the decision logic is in the submodules. |
 | Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
