@@ -621,6 +621,7 @@ WriteBack meets a snoop                     ``coh_victim_snoop``,
                                             ``top_*_snoop_hits_queued_victim``
 WriteClean meets SnpShared                  ``coh_amo_clean_shared``
 WriteClean meets SnpUnique                  ``coh_amo_clean_stale``
+WriteClean in O meets SnpInvalid            ``top_*_clean_pin_o_invalid``
 a store meets a WriteClean after WbGo       ``coh_writeclean_then_store``
 Evict meets a snoop                         ``coh_evict_in_flight_snoop``
 a snoop meets a fill                        ``coh_fill_buffer_snoop``

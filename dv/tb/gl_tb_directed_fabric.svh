@@ -783,6 +783,206 @@
     end
   endtask
 
+  // CLEAN PIN IN O MEETS SNPINVALID
+  // The cache holds the line in O and a peer holds it in S. A CBO clean sends a WriteClean, and
+  // the peer's Upgrade is taken by the home first, so the home invalidates the cache while the
+  // WriteClean waits. Even rounds keep the WriteClean unread until the Upgrade is taken, and odd
+  // rounds keep the SnpInvalid in the fabric until the WriteClean is parked behind the busy line.
+  // The home holds its WbStale back. The cache must answer I without data, send no WbData, and
+  // answer the CBO only after the WbStale. The peer then writes the line, and a load of the cache
+  // must miss and return the peer's data.
+  bit pin_watch;
+  logic [LineW-1:0] pin_line;
+  int pin_txn;  // txn of the WriteClean of pin_line, -1 before it leaves
+  bit pin_answered;  // WbGo or WbStale on pin_txn since the WriteClean
+  int pin_snoop;  // SnpInvalid that met the WriteClean with the line in O, -1 before
+  int pin_resps;  // SnpResps for pin_snoop
+  gl_moesi_e pin_resp_state;
+  bit pin_resp_data;
+  longint unsigned pin_cases;
+
+  always @(posedge clk) begin
+    if (rst_n && link_req && link_ack && pin_watch) begin
+      if (req_valid && req_flit.op == ReqWriteClean && req_flit.line == pin_line) begin
+        pin_txn = int'(req_flit.txn);
+        pin_answered = 1'b0;
+      end
+      if (rsp_in_valid && pin_txn >= 0 && int'(rsp_in_flit.txn) == pin_txn &&
+          rsp_in_flit.op inside {RspWbGo, RspWbStale})
+        pin_answered = 1'b1;
+      if (snp_valid && snp_flit.op == SnpInvalid && snp_flit.line == pin_line && pin_txn >= 0 &&
+          !pin_answered && u_home.dut_snoop.exists(int'(snp_flit.snp_id)) &&
+          u_home.dut_snoop[int'(snp_flit.snp_id)].dir_state == MoesiO) begin
+        pin_snoop = int'(snp_flit.snp_id);
+        pin_cases++;
+      end
+      if (rsp_out_valid && rsp_out_flit.op != RspCompAck && int'(rsp_out_flit.id) == pin_snoop)
+      begin
+        pin_resps++;
+        pin_resp_state = rsp_out_flit.state;
+        pin_resp_data  = rsp_out_flit.data;
+      end
+    end
+  end
+
+  // the peer that holds the line in S asks for M; returns its index
+  task automatic peer_upgrades(logic [LineW-1:0] line, output int peer);
+    peer = peer_in(line, MoesiS);
+    if (peer < 0 || u_home.peers[peer].pending.exists(line)) begin
+      tb_error($sformatf("no idle peer holds line %h in S to upgrade it", line));
+      give_up();
+    end
+    u_home.peers[peer].pending[line] = 1'b1;
+    u_home.peers[peer].num_open++;
+    u_home.peers[peer].send(TlUpgrade, line, 1'b0, '0);
+  endtask
+
+  task automatic wait_upgrade_taken(logic [LineW-1:0] line, int peer);
+    longint unsigned start = cycle;
+    while (!(u_home.dir.exists(line) && u_home.dir[line].cur != null &&
+             u_home.dir[line].cur.req.agent == peer + 1 &&
+             u_home.dir[line].cur.req.kind == TlUpgrade)) begin
+      @(posedge clk);
+      if (waited_too_long(start, $sformatf("the home never took the Upgrade of line %h", line)))
+        give_up();
+    end
+  endtask
+
+  task automatic test_clean_pin_o_invalid(int unsigned rounds);
+    longint unsigned cases = pin_cases;
+    for (int r = 0; r < int'(rounds); r++) begin
+      logic [LineW-1:0] line = directed_line((r * 9 + 12) % NumSets, 5900 + r);
+      bit snoop_held = r % 2 == 1;
+      gl_tb_amo_item item;
+      int peer;
+      int unsigned reads;
+      int unsigned cleans;
+      int unsigned leaves;
+      longint unsigned stale = u_home.wb_stale_sent;
+      longint unsigned beats;
+      longint unsigned snoop_beats[64];
+      longint unsigned start;
+      bit ready;
+      int latency;
+
+      // O at the cache and S at a peer, and a load hits
+      make_state(line, MoesiO);
+      reads = reads_of(line);
+      core_load(line, 0, latency);
+      directed_checks++;
+      if (peer_in(line, MoesiS) < 0 || reads_of(line) != reads)
+        tb_error($sformatf("round %0d: line %h is not shared in O with a peer", r, line));
+      clear_error_status("before a SnpInvalid meets a clean pin in O");
+      cleans = u_home.req_count(line, ReqWriteClean);
+      leaves = u_home.req_count(line, ReqWriteBack) + u_home.req_count(line, ReqEvict);
+      snoop_beats = snp_data_out;
+      pin_line = line;
+      pin_txn = -1;
+      pin_answered = 1'b0;
+      pin_snoop = -1;
+      pin_resps = 0;
+      pin_watch = 1'b1;
+      u_home.hold_wb = 1'b1;
+
+      // WriteClean and Upgrade, the Upgrade taken first
+      if (snoop_held) begin
+        u_home.hold_snp = 1'b1;
+        peer_upgrades(line, peer);
+        wait_upgrade_taken(line, peer);
+      end else begin
+        u_home.hold_req = 1'b1;
+      end
+      item  = u_amo.push(AmoCboClean, 1'b0, word_pa(line, 8 * (r % 8)), '0);
+      start = cycle;
+      while (pin_txn < 0) begin
+        @(posedge clk);
+        if (waited_too_long(start, $sformatf("CBO clean of line %h in O sent no WriteClean", line)))
+          give_up();
+      end
+      banned_wb_data[pin_txn] = "a SnpInvalid made the entry stale, so it sends no data";
+      beats = wb_beats_out[pin_txn];
+      if (snoop_held) begin
+        do begin
+          @(posedge clk);
+          ready = 1'b0;
+          for (int i = 0; i < u_home.dir[line].q.size(); i++)
+          if (u_home.dir[line].q[i].agent == 0 && u_home.dir[line].q[i].kind == TlWriteClean)
+            ready = 1'b1;
+          if (waited_too_long(start, $sformatf("the WriteClean of line %h was never parked", line)))
+            give_up();
+        end while (!ready);
+        u_home.hold_snp = 1'b0;
+      end else begin
+        peer_upgrades(line, peer);
+        wait_upgrade_taken(line, peer);
+        u_home.hold_req = 1'b0;
+      end
+
+      // the SnpInvalid answered, and WbStale held at the home
+      start = cycle;
+      while (!(u_home.wb_held.size() != 0 && int'(u_home.wb_held[$].txn) == pin_txn)) begin
+        @(posedge clk);
+        if (waited_too_long(start, $sformatf("the home never answered the WriteClean on txn %0d",
+                                             pin_txn)))
+          give_up();
+      end
+      directed_checks++;
+      if (pin_snoop < 0)
+        tb_error($sformatf("round %0d: no SnpInvalid of line %h in O arrived while its WriteClean on txn %0d waited",
+                           r, line, pin_txn));
+      else if (pin_resps != 1 || pin_resp_state != MoesiI || pin_resp_data)
+        tb_error($sformatf("round %0d: SnpInvalid %0d of line %h with a clean pin in O got %0d SnpResps, the last %s data %0d, expected one, I without data",
+                           r, pin_snoop, line, pin_resps, state_name(pin_resp_state),
+                           pin_resp_data));
+      if (u_home.wb_held[$].op != RspWbStale)
+        tb_error($sformatf("round %0d: the home answered the WriteClean on txn %0d with op %0d, not WbStale",
+                           r, pin_txn, int'(u_home.wb_held[$].op)));
+      wait_cycles(40);
+      directed_checks++;
+      if (item.done) tb_error("CBO clean answered before the WbStale for its WriteClean");
+
+      // WbStale ends the CBO
+      u_home.hold_wb = 1'b0;
+      wait_amo_answer(item, "CBO clean");
+      directed_checks++;
+      if (!u_home.wb_end_cycle.exists(line) || item.answered < u_home.wb_end_cycle[line])
+        tb_error($sformatf("round %0d: CBO clean of line %h answered at cycle %0d, before its WbStale",
+                           r, line, item.answered));
+      wait_until_quiet("after a SnpInvalid met a clean pin in O");
+      pin_watch = 1'b0;
+      banned_wb_data.delete(pin_txn);
+      expect_count($sformatf("round %0d: WbData beats on txn %0d of a stale entry", r, pin_txn),
+                   wb_beats_out[pin_txn] - beats, 0);
+      if (pin_snoop >= 0)
+        expect_count($sformatf("round %0d: SnpData beats for SnpInvalid %0d", r, pin_snoop),
+                     snp_data_out[pin_snoop] - snoop_beats[pin_snoop], 0);
+      expect_count($sformatf("round %0d: WbStale for the WriteClean", r), u_home.wb_stale_sent -
+                   stale, 1);
+      expect_requests(line, ReqWriteClean, cleans, 1, "CBO clean of a line in O");
+      expect_count($sformatf("round %0d: WriteBacks and Evicts of line %h", r, line),
+                   u_home.req_count(line, ReqWriteBack) + u_home.req_count(line, ReqEvict) -
+                   leaves, 0);
+      reg_expect(RegErrStatus, 64'h0, "ERR_STATUS after a SnpInvalid met a clean pin in O");
+      expect_dir_state(line, MoesiI, $sformatf("round %0d, after the SnpInvalid", r));
+      directed_checks++;
+      if (peer_in(line, MoesiM) != peer)
+        tb_error($sformatf("round %0d: peer %0d does not hold line %h in M after its Upgrade", r,
+                           peer + 1, line));
+
+      // the peer writes, and the cache reads the line again
+      void'(u_home.peers[peer].write(line));
+      reads = reads_of(line);
+      core_load(line, 0, latency);
+      directed_checks++;
+      if (reads_of(line) != reads + 1)
+        tb_error($sformatf("round %0d: a load of line %h after the SnpInvalid sent %0d reads, expected 1",
+                           r, line, reads_of(line) - reads));
+      wait_until_quiet("after the line was read again");
+    end
+    expect_at_least("SnpInvalids that met a WriteClean waiting with its line in O", pin_cases -
+                    cases, rounds);
+  endtask
+
   // DISPATCH
   bit fabric_go;
   bit fabric_done;
@@ -805,11 +1005,13 @@
   `GL_FABRIC_DIRECTED("wbstale_writeclean", test_wbstale_live(rounds, 1'b1))
   `GL_FABRIC_DIRECTED("compdata_upgrade_wait", test_compdata_upgrade_wait(rounds))
   `GL_FABRIC_DIRECTED("snoop_owing_line", test_snoop_owing_line(rounds))
+  `GL_FABRIC_DIRECTED("clean_pin_o_invalid", test_clean_pin_o_invalid(rounds))
 
   function automatic bit fabric_test(string name);
     return name inside {"owed_lines_snoop_bound", "wbgo_free_entry", "wbgo_stale_entry",
                         "wbgo_mshr_txn", "wbgo_absent_entry", "wbstale_writeback",
-                        "wbstale_writeclean", "compdata_upgrade_wait", "snoop_owing_line"};
+                        "wbstale_writeclean", "compdata_upgrade_wait", "snoop_owing_line",
+                        "clean_pin_o_invalid"};
   endfunction
 
   task automatic run_directed_fabric();
