@@ -17,16 +17,30 @@ FIELDS = {
     "unrouted nets": ("max", 0),
     "router drc violations": ("max", 0),
     "reset pins": ("min", 1),
+    "reference pin": None,
+    "reference clock WC (ps)": None,
+    "earliest register clock WC (ps)": None,
+    "latest register clock WC (ps)": None,
+    "reference clock BC (ps)": None,
+    "earliest register clock BC (ps)": None,
+    "latest register clock BC (ps)": None,
     "setup slack WC (ps)": ("min", 0.0),
     "hold slack WC (ps)": ("min", 0.0),
+    "input hold slack WC (ps)": ("min", 0.0),
     "recovery slack WC (ps)": ("min", 0.0),
     "removal slack WC (ps)": ("min", 0.0),
     "setup slack BC (ps)": ("min", 0.0),
     "hold slack BC (ps)": ("min", 0.0),
+    "input hold slack BC (ps)": ("min", 0.0),
     "recovery slack BC (ps)": ("min", 0.0),
     "removal slack BC (ps)": ("min", 0.0),
 }
+TEXT_FIELDS = ("design", "reference pin")
 CLOCK_PERIOD = 2604.0
+
+# The port delays must be measured from the register that the clock reaches
+# first at BC, to within this many picoseconds.
+REFERENCE_TOLERANCE = 1.0
 LINE = re.compile(r"^(?P<name>[a-zA-Z][a-zA-Z ()]*?) {2,}(?P<value>\S+)$")
 
 
@@ -51,13 +65,14 @@ def check(path):
         if name not in values:
             problems.append(f"{path}: no {name}")
             continue
-        if name == "design":
+        if name in TEXT_FIELDS:
             continue
         try:
             value = float(values[name])
         except ValueError:
             problems.append(f"{path}: {name} is not a number: {values[name]!r}")
             continue
+        values[name] = value
         if name == "clock period (ps)" and value != CLOCK_PERIOD:
             problems.append(f"{path}: clock period {value} ps, not {CLOCK_PERIOD}")
         if limit is None:
@@ -65,6 +80,15 @@ def check(path):
         kind, bound = limit
         if (kind == "max" and value > bound) or (kind == "min" and value < bound):
             problems.append(f"{path}: {name} is {values[name]}")
+
+    reference = values.get("reference clock BC (ps)")
+    earliest = values.get("earliest register clock BC (ps)")
+    if isinstance(reference, float) and isinstance(earliest, float):
+        if reference > earliest + REFERENCE_TOLERANCE:
+            problems.append(
+                f"{path}: port reference clock {reference} ps at BC, "
+                f"after the earliest register at {earliest} ps"
+            )
     return problems
 
 

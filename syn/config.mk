@@ -57,6 +57,7 @@ export MACRO_PLACE_HALO = 4 4
 
 # CLOCK TREE
 export PRE_CTS_TCL = $(GL_ROOT)/syn/pre_cts.tcl
+export POST_CTS_TCL = $(GL_ROOT)/syn/post_cts.tcl
 
 # The fakeram macros have no layout of their own.
 export GDS_ALLOW_EMPTY = fake.*

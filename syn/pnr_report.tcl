@@ -66,6 +66,38 @@ while { [gets $handle line] >= 0 } {
 }
 close $handle
 
+# PORT REFERENCE
+# The SDC of the database names the pin that syn/post_cts.tcl chose on the
+# estimated parasitics of clock tree synthesis. If another register is now reached
+# more than 1 ps earlier at BC, the port delays are measured from that one,
+# so the figures below always hold for the earliest register.
+source [file join [file dirname [info script]] port_delays.tcl]
+
+set sdc_file $::env(RESULTS_DIR)/6_final.sdc
+set handle [open $sdc_file r]
+set sdc_text [read $handle]
+close $handle
+set reference_names [lsort -unique [regexp -all -inline -- \
+  {-reference_pin \[get_pins \{[^\}]+\}\]} $sdc_text]]
+if { [llength $reference_names] != 1 } {
+  error "$sdc_file has [llength $reference_names] port reference pins, not one"
+}
+regexp {\{([^\}]+)\}} [lindex $reference_names 0] -> reference_name
+set reference_pin [get_pins $reference_name]
+
+foreach corner {WC BC} {
+  set clock_range($corner) [clock_arrival_range $corner]
+}
+set earliest [lindex $clock_range(BC) 0]
+set reference_arrival [lindex [clock_arrival $reference_pin BC] 0]
+if { $reference_arrival > [lindex $earliest 0] + 1.0 } {
+  puts [format "Port reference %s at %.1f ps is not the earliest register at BC,\
+    measuring the port delays from %s at %.1f ps" $reference_name $reference_arrival \
+    [get_full_name [lindex $earliest 1]] [lindex $earliest 0]]
+  set reference_pin [lindex $earliest 1]
+  apply_port_delays $reference_pin
+}
+
 # RESET RELEASE
 # The flow lifts the false path from rst_ni before clock tree synthesis
 # (syn/pre_cts.tcl). It is lifted again here so that the release is timed
@@ -86,24 +118,45 @@ proc worst_slack { corner delay group } {
   return [get_property [lindex $paths 0] slack]
 }
 
+# The hold slack of paths that start at a data input is the figure that the
+# margin between two units is built on.
+proc worst_input_hold { corner } {
+  set inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+  set paths [find_timing_paths -from $inputs -corner $corner -path_delay min \
+    -path_group clk -group_path_count 1]
+  if { [llength $paths] == 0 } {
+    error "no hold path from an input at $corner"
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+
 # REPORT
 set out [open $::env(GL_REPORT) w]
-puts $out [format "%-28s %s" "design" $::env(DESIGN_NAME)]
-puts $out [format "%-28s %.0f" "clock period (ps)" [get_property [get_clocks clk] period]]
-puts $out [format "%-28s %d" "cells" $cell_count]
-puts $out [format "%-28s %d" "macros" $macro_count]
-puts $out [format "%-28s %.1f" "die width (um)" $die_width]
-puts $out [format "%-28s %.1f" "die height (um)" $die_height]
-puts $out [format "%-28s %d" "routed nets" $routed_nets]
-puts $out [format "%-28s %d" "unrouted nets" $unrouted_nets]
-puts $out [format "%-28s %d" "router drc violations" $drc_count]
-puts $out [format "%-28s %d" "reset pins" [llength $reset_paths]]
+puts $out [format "%-34s %s" "design" $::env(DESIGN_NAME)]
+puts $out [format "%-34s %.0f" "clock period (ps)" [get_property [get_clocks clk] period]]
+puts $out [format "%-34s %d" "cells" $cell_count]
+puts $out [format "%-34s %d" "macros" $macro_count]
+puts $out [format "%-34s %.1f" "die width (um)" $die_width]
+puts $out [format "%-34s %.1f" "die height (um)" $die_height]
+puts $out [format "%-34s %d" "routed nets" $routed_nets]
+puts $out [format "%-34s %d" "unrouted nets" $unrouted_nets]
+puts $out [format "%-34s %d" "router drc violations" $drc_count]
+puts $out [format "%-34s %d" "reset pins" [llength $reset_paths]]
+puts $out [format "%-34s %s" "reference pin" [get_full_name $reference_pin]]
 foreach corner {WC BC} {
-  puts $out [format "%-28s %.1f" "setup slack $corner (ps)" [worst_slack $corner max clk]]
-  puts $out [format "%-28s %.1f" "hold slack $corner (ps)" [worst_slack $corner min clk]]
-  puts $out [format "%-28s %.1f" "recovery slack $corner (ps)" \
+  lassign $clock_range($corner) earliest latest
+  puts $out [format "%-34s %.1f" "reference clock $corner (ps)" \
+    [lindex [clock_arrival $reference_pin $corner] 0]]
+  puts $out [format "%-34s %.1f" "earliest register clock $corner (ps)" [lindex $earliest 0]]
+  puts $out [format "%-34s %.1f" "latest register clock $corner (ps)" [lindex $latest 0]]
+}
+foreach corner {WC BC} {
+  puts $out [format "%-34s %.1f" "setup slack $corner (ps)" [worst_slack $corner max clk]]
+  puts $out [format "%-34s %.1f" "hold slack $corner (ps)" [worst_slack $corner min clk]]
+  puts $out [format "%-34s %.1f" "input hold slack $corner (ps)" [worst_input_hold $corner]]
+  puts $out [format "%-34s %.1f" "recovery slack $corner (ps)" \
     [worst_slack $corner max asynchronous]]
-  puts $out [format "%-28s %.1f" "removal slack $corner (ps)" \
+  puts $out [format "%-34s %.1f" "removal slack $corner (ps)" \
     [worst_slack $corner min asynchronous]]
 }
 close $out

@@ -201,8 +201,8 @@ stopped that mapping after five minutes to run the hierarchical one.
 
 `make synth-units` synthesizes every unit alone in both builds'
 configurations, with the same config.mk and SDC. The SDC gives every port a
-maximum and a minimum delay, measured from the clock edge at a reference
-register of the unit (the first register clock pin by name):
+maximum and a minimum delay, measured from the clock at a reference register
+of the unit:
 
 | ports | input max | input min | output max | output min |
 |---|---|---|---|---|
@@ -213,20 +213,37 @@ register of the unit (the first register clock pin by name):
   the core, the cache and the core again, and each gets a third of the
   cycle.
 - In the block, the flop on the far side of a port hangs from the same clock
-  tree as the unit's own registers. The port delays therefore start at the
-  clock of a register of the unit, which carries the unit's own insertion
-  delay at each corner once the tree is built. Before clock tree synthesis
-  that register sees the ideal edge, so synthesis timing is unchanged. The
-  minimum input delay is the clock-to-output delay of a flop at the fast
-  corner.
-- Until this revision the port delays started at the ideal edge, with a
-  minimum input delay of 100 ps. Every input of a unit with a deep tree then
-  failed hold by most of the tree's insertion delay (see Layout).
+  tree as the unit's own registers, so the port delays start at the clock
+  pin of a register of the unit. Before clock tree synthesis every register
+  sees the ideal edge, so the first clock pin by name is taken and synthesis
+  timing does not depend on the choice.
+- Once the tree is built, `syn/post_cts.tcl` measures every port delay again
+  from the register that the tree reaches first at BC, and the global route
+  step repairs the hold paths that this uncovers. The layout report finds
+  the earliest register again on the extracted parasitics, and it times the
+  ports from that register if the reference is more than 1 ps later.
+- The minimum input delay is the clock-to-output delay of a flop at the fast
+  corner, and the minimum output delay covers the hold time of the receiving
+  flop.
 - The only exception is a false path from `rst_ni` until placement has
   buffered it. `syn/pre_cts.tcl` lifts it before clock tree synthesis, so
   the flow repairs and times its recovery and removal from then on.
 - A unit's ports get the same budgets as the block's, so a path that enters
   and leaves a unit through logic is held to 40% of the cycle there.
+
+The block is signed off unit by unit, so these port checks stand in for
+hold between units. Take a path from unit S to unit R, and assume that the
+block's tree brings the clock to both units' clock ports at the same time.
+S's output check keeps the data at the port until 10 ps after S's earliest
+register clock, and R's input check lets it change no earlier than 34 ps
+after R's earliest register clock. The real hold slack of the path is
+therefore at least
+
+    R's input hold slack + (S's earliest register clock - R's) - 24 ps
+
+with all three figures at BC, from the layout table. The term in brackets is
+negative where R's tree reaches its first register later than S's, and R's
+input hold slack must then cover it.
 
 ### Both builds
 
@@ -326,8 +343,9 @@ the registered kill and were synthesized again on eba642d.
 macros, from the same config.mk and SDC, because both builds are past 40,000
 cells. `scripts/pnr_check.py` reads each unit's report (`syn/pnr_report.tcl`)
 and fails when a figure is missing, a line is not understood, a net is
-unrouted, the router left a DRC violation, no reset pin was timed, or setup,
-hold, recovery or removal slack is negative at WC or BC. `PNR_UNITS` names
+unrouted, the router left a DRC violation, no reset pin was timed, the port
+delays are not measured from the earliest register at BC (within 1 ps), or
+setup, hold, recovery or removal slack is negative at WC or BC. `PNR_UNITS` names
 the units to run. By default these are every unit of the small build and
 `gl_ld_pipe` and `gl_data_arr` of the large build. The figures come from
 `make pnr-unit-<unit>-<build>`, and the RTL of each unit laid out is the
