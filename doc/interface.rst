@@ -447,6 +447,10 @@ Short waits, such as a bank conflict, stall the pipe through ``stop`` instead.
      - The line is in the fill buffer waiting to be installed.
      - the install has written the state
    * - RETRY
+     - The line's read has had a DAT in beat with the error flag, and the
+       cache has not yet taken the last beat of that CompData.
+     - the last beat is taken
+   * - RETRY
      - The load misses and the store buffer holds some of its bytes but not
        all.
      - those stores drain
@@ -457,7 +461,7 @@ Short waits, such as a bank conflict, stall the pipe through ``stop`` instead.
    * - ERROR
      - The CompData for the line arrived with its error flag. Every live
        target of that MSHR gets ERROR, including loads that merged into it
-       later.
+       later, within the bound given under `Committed stores`_.
      -
 
 A misaligned load that is cancelled gets no response, since the cancel
@@ -507,8 +511,9 @@ Each way holds an 8-bit micro-tag. A load's hash is VA[19:12] XOR VA[27:20]
 (``utag_hash`` of ``vpn``). A hit is predicted right when the way holding the
 line is the only way of the set that carries the load's hash, and wrong when
 only other ways carry it. When no way or several ways carry it, either can
-happen. A mispredicted hit writes the load's hash into its way, so the same
-load repeated hits at 3 cycles. An install writes the hash of the load that
+happen. A mispredicted hit writes the load's hash into its way, and the way
+that was predicted keeps it, so the same load repeated may hit at 3 or at 4
+cycles. An install writes the hash of the load that
 allocated the miss, so the first hit of that load's page on the new line is
 predicted. A later load that joined the miss through another virtual page
 keeps the first load's hash. A line brought in by a store gets the hash of
@@ -566,13 +571,24 @@ its address is recorded in ``ERR_ADDR``.
   line in M. Until then, snoops do not see it.
 * ``sb_empty_o`` is low from the cycle after a store transfers until every
   store that has transferred has been performed or dropped. A store that is
-  performed is seen by every later snoop and by every load.
+  performed is seen by every later snoop and by every load. A misaligned
+  store is dropped at once, so it lowers ``sb_empty_o`` for one cycle only.
 
 A CompData with the error flag for a line that a store buffer entry is
-waiting on drops that entry, with every store merged into it. A store to the
-line stays mergeable until the drop, which comes a few cycles after the last
-beat, so a store that transfers after the first error beat may be dropped as
-well. This sets ``STORE_LOST`` and records the line in ``ERR_ADDR``.
+waiting on drops that entry, with every store merged into it. This sets
+``STORE_LOST`` and records the line in ``ERR_ADDR``. A store to the line
+stays mergeable until the drop, so a store that transfers shortly before or
+after the CompData may be dropped as well. The bound is counted from the
+transfer of the CompData's last beat on DAT in, and holds whatever the fill
+buffer and the DAT in queue are doing:
+
+* A store that transfers 3 or more cycles after that beat is performed. It
+  is never dropped by that CompData.
+* A load whose request transfers 3 or more cycles after that beat is never
+  answered ERROR by that CompData.
+
+Such a store takes a new entry, which asks for the line again once the
+failed read has ended, and such a load gets RETRY or misses again.
 
 Atomics and CBOs
 ----------------
@@ -614,17 +630,21 @@ Op                  Value Memory effect                              Response ``
   absent line, and CBO clean on a clean line, send nothing.
 * The response transfers after the writeback has ended (its data has left on
   DAT out, or WbStale arrived). A CBO that sends no writeback still waits
-  until the data beats already queued for DAT out have left, because its line
-  may have just left the victim buffer with its data still queued.
+  until the beats that had left the victim and snoop data buffers for DAT out
+  when it was decided have gone out on the link, because its line may have
+  just left the victim buffer. A CBO whose line is still in the victim buffer
+  waits until the line has left it, because the state pipe retries it
+  (chapter "State pipe", section "T1: compare and decide").
 * A CompData with the error flag for the atomic's line gives ERROR with no
   effect.
 * Atomics never get RETRY.
 
 Every atomic is ordered after every store that transferred before it, because
-it waits until the store buffer is empty. Stores that transfer after the
-atomic's request are performed after it, and ``st_stop_o`` may stay asserted
-while an atomic is in progress. A load whose request transfers after an
-atomic's response sees the atomic's result.
+it waits until the store buffer is empty. This holds for every response, an
+ERROR or a failed SC included. Stores that transfer after the atomic's request
+are performed after it, and ``st_stop_o`` may stay asserted while an atomic is
+in progress. A load whose request transfers after an atomic's response sees
+the atomic's result.
 
 LR and SC
 ~~~~~~~~~
@@ -634,7 +654,8 @@ sets the reservation and opens a hold window on the line of ``LR_HOLD`` cycles
 (register ``CONTROL``). Snoops on the line wait while the window is open. An
 SC or a CBO on the line closes the window early.
 
-* The reservation is cleared by any snoop on its line, the line leaving the
+* The reservation is cleared by any snoop on its line that is not dropped as
+  a protocol error, the line leaving the
   cache (replacement, CBO, flush-all), another LR, any SC, a CBO on the line,
   and reset. Loads and stores of this core leave it alone.
 * An SC succeeds when the reservation is set, covers the SC's line and the
@@ -878,6 +899,9 @@ Cause          Sent when
 ============== ==================================================================
 
 SnpShared, CBO clean and snoops that find no valid copy send no notice.
+Neither does a fill that installs nothing after a grant of I, O or an unused
+code, or after the error flag on one beat only, even when loads were answered
+with its data.
 
 * A notice for a line transfers only after every load response, on every port,
   that carries data read from that line before it left.
@@ -1154,6 +1178,11 @@ credits. Should ``link_ack_i`` fall while the link is up, the cache drops its
 request, clears its credit counts and starts again at step 2. What it keeps
 is given under `Reset of the home`_.
 
+Every input from the home, ``link_ack_i`` included, must change only on edges
+of ``clk_i``, also when the home's reset asserts, because the cache samples
+them with no synchronizer. The home must take ``link_req_o`` through a
+synchronizer (see `Reset`_).
+
 Reset
 -----
 
@@ -1177,7 +1206,8 @@ Reset does the following:
 * Every line becomes I. SRAM contents are not reset and are never trusted.
 * Every MSHR, pending miss, fill, victim, snoop data and store buffer entry is
   cleared, along with every response buffer, the notice queue, the
-  reservation, every lock and hold window, and every credit count.
+  reservation, every lock and hold window, every owed data slot and owing
+  flag, and every credit count.
 * The registers take their reset values.
 * Loads, stores, atomics and register requests in flight are lost with no
   response. Committed stores not yet performed and dirty lines are lost, and
@@ -1191,7 +1221,8 @@ is low and a request is accepted. A load that misses then waits for the link,
 so the response follows the handshake and the first fill.
 
 During reset ``link_req_o`` and ``err_irq_o`` are low and ``sb_empty_o`` is
-high.
+high. ``link_req_o`` and the valid and credit outputs of the fabric port fall
+asynchronously when ``rst_ni`` asserts.
 
 Reset of the home
 ~~~~~~~~~~~~~~~~~
@@ -1202,7 +1233,10 @@ When ``link_ack_i`` falls while the link is up, the cache drops
 states, and the MSHRs, the victim and store buffers and the flits waiting to
 be sent are kept. Those flits go out once the new link is up. A transaction
 that the home ended is not recovered, so a load, store or atomic that waits
-on it gets no response.
+on it gets no response. Owed snoop data is kept too and leaves after the new
+handshake under its ``snp_id``, so the home keeps each snoop of this cache
+open across the drop, and reuses none of their ids, until the SnpResp and any
+SnpData have arrived.
 
 A home that loses its directory state must therefore reset the cache too, by
 asserting ``rst_ni`` no later than it drops ``link_ack_i``. The home's own
@@ -1352,6 +1386,16 @@ reference model must accept both.
        ``EvnSnoop`` notice, since loads may have read the critical beat.
    * - Snoops to different lines
      - Answered in any order.
+   * - Snoop and a line that owes data to an earlier snoop, or a snoop with
+       the ``snp_id`` of such a snoop
+     - A protocol error of the home (chapter "Fabric protocol", section
+       "Cache transitions"). A line owes data while the data is still in its
+       way or fill buffer line and has not been copied to a snoop data
+       buffer. Of the two snoops, the one the state pipe decides second is
+       dropped with ``ERR_STATUS.PROTOCOL`` set and gets no SnpResp and no
+       data. It can be the earlier to arrive, when it waited for a lock or
+       a hold window. The other snoop's data is sent once. Other breaches of
+       H6 are not detected, and the snoops are answered from the tables.
 
 Performance
 -----------
@@ -1384,5 +1428,6 @@ These targets are measured at the ports.
      - REQ and DAT out without credits, notices stopped
 
 The fill latency is counted from a read's transfer on REQ to the transfer of
-its last data beat on DAT in.
+its last data beat on DAT in. The snoop bound applies to every snoop that is
+not a protocol error, since a dropped snoop gets no SnpResp.
 
