@@ -247,41 +247,41 @@ input hold slack must then cover it.
 
 ### Both builds
 
-On revision eba642d, whose RTL is that of the release, on the shared 8-core
-machine with a load average of 6 to 9 (`make synth`, three cores each).
-Times are wall clock.
+On revision 499c5ea, whose RTL is the final one (ddbdd0c), on the shared
+8-core machine with a load average of 11 to 12 beside two layouts
+(`make synth-gl_l1d_large SYNTH_CORES=3` and `make synth-gl_l1d_small`, two
+cores, run side by side). Times are wall clock.
 
 | build | cells | flops | macros | area (um2) | of which macros | worst setup slack WC (ps) | kill to `ld_rsp_valid_o` slack (ps) | time (s) |
 |---|---|---|---|---|---|---|---|---|
-| `gl_l1d_large` | 462,366 | 48,392 | 41 | 92,553 | 35,672 | +219.4 | +485.1 | 2,051 |
-| `gl_l1d_small` | 203,936 | 26,838 | 20 | 43,571 | 17,077 | +421.8 | +421.8 | 656 |
+| `gl_l1d_large` | 475,141 | 49,409 | 41 | 93,917 | 35,672 | +3.9 | +485.1 | 1,009 |
+| `gl_l1d_small` | 211,659 | 27,823 | 20 | 44,567 | 17,077 | +421.8 | +421.8 | 455 |
 
-- Both builds meet 2.604 ns at WC with no failing endpoint. The worst path
-  of the large build runs between registers, from a load pipe's S2 register
-  through the hit compare, the miss hand-off and the MSHR merge into the
-  fill buffer's answer targets (2,268 ps of logic, 52 levels). The small
-  build's worst path is the kill to `ld_rsp_valid_o`, and its worst path
-  between registers has +624.2 ps.
+- Both builds meet 2.604 ns at WC with no failing endpoint, the large one
+  by 3.9 ps. Its worst path runs between registers, from a load pipe's S2
+  register (`fwd_wpa_o`) through the hit compare, the miss hand-off and the
+  MSHR merge into an entry's line field (2,484 ps of logic, 57 levels). On
+  eba642d, before the final MSHR changes, the same kind of path had
+  +219.4 ps. The small build's worst path is the kill to `ld_rsp_valid_o`,
+  and its worst path between registers (the same path in the small MSHRs)
+  has +628.0 ps.
 - The kill no longer reaches the MSHRs' target registers in its own cycle.
   The load pipe hands its miss over whatever the kill, and the MSHRs apply
   the kill one cycle late from a register and hold back the answers it
   covers (chapter "Microarchitecture", section "Kill in the MSHRs"). The
   worst path from the kill into a register now ends in a load pipe's
   response buffer, +982.9 ps in the large build.
-- Before that change the large build failed by 127.4 ps on 4b09e07, with
-  910 failing endpoints, all fill buffer target, count or dead bits reached
-  from `ld_kill_i` through the gated miss hand-off, the allocation and the
-  merges (1,855 ps of logic after the kill's 868 ps). Earlier runs went from
-  -292.2 ps at 13,670 endpoints on 20f56fb, through -240.8 ps on 780e970 and
-  -418.7 ps once the store buffer registered the state pipe's results and
-  the MSHR merges were decoded once per requester, to that figure.
 
 ### Units
 
-Each unit alone, from `make synth-units`, beside the state it must hold, on
-revision 4b09e07 (`gl_tag_arr` on 780e970, and the large `gl_st_buf` on
-cc933d6, whose logic is the same). `gl_ld_pipe` and `gl_mshr` changed with
-the registered kill and were synthesized again on eba642d.
+Each unit alone, from `make synth-unit-<unit>-<build>`, beside the state it
+must hold. `gl_amo`, `gl_fab` and `gl_coh` in both builds and the small
+`gl_mshr` were synthesized on revision 499c5ea, whose RTL is the final one
+(ddbdd0c). The large `gl_mshr` is from eba642d and has not been synthesized
+alone on the final RTL. `gl_ld_pipe` is from eba642d, `gl_st_buf`,
+`gl_data_arr` and the rest from 4b09e07 (`gl_tag_arr` on 780e970, and the
+large `gl_st_buf` on cc933d6, whose logic is the same), and their RTL has not
+changed since.
 
 | unit | build | cells | flops | state it must hold (bits) | macros | area (um2) | worst setup slack WC (ps) | time (s) |
 |---|---|---|---|---|---|---|---|---|
@@ -294,13 +294,13 @@ the registered kill and were synthesized again on eba642d.
 | `gl_data_arr` | large | 12,790 | 595 | 0 + 512 | 32 | 23,330 | +533.4 | 30 |
 | `gl_data_arr` | small | 7,950 | 544 | 0 + 512 | 16 | 11,868 | +631.1 | 28 |
 | `gl_mshr` | large | 108,798 | 9,745 | 8,924 | 0 | 13,291 | +167.9 | 1,459 |
-| `gl_mshr` | small | 38,403 | 4,084 | 3,728 | 0 | 4,841 | +345.7 | 376 |
-| `gl_coh` | large | 53,401 | 6,390 | 4,920 | 0 | 6,728 | +52.2 | 120 |
-| `gl_coh` | small | 31,757 | 4,694 | 3,444 | 0 | 4,274 | +203.5 | 66 |
-| `gl_fab` | large | 16,198 | 3,253 | 2,760 | 0 | 2,342 | +1162.2 | 28 |
-| `gl_fab` | small | 16,198 | 3,253 | 2,760 | 0 | 2,342 | +1162.2 | 30 |
-| `gl_amo` | large | 4,452 | 622 | 547 | 0 | 600 | +1156.7 | 26 |
-| `gl_amo` | small | 4,384 | 620 | 547 | 0 | 591 | +1180.9 | 28 |
+| `gl_mshr` | small | 41,240 | 4,100 | 3,728 | 0 | 5,178 | +215.1 | 131 |
+| `gl_coh` | large | 59,227 | 7,330 | 4,920 | 0 | 7,490 | +105.2 | 86 |
+| `gl_coh` | small | 37,059 | 5,646 | 3,444 | 0 | 5,009 | +247.1 | 57 |
+| `gl_fab` | large | 16,155 | 3,260 | 2,760 | 0 | 2,340 | +1109.0 | 19 |
+| `gl_fab` | small | 16,155 | 3,260 | 2,760 | 0 | 2,340 | +1109.0 | 23 |
+| `gl_amo` | large | 4,403 | 624 | 547 | 0 | 599 | +1163.6 | 18 |
+| `gl_amo` | small | 4,366 | 622 | 547 | 0 | 595 | +1203.8 | 20 |
 
 - The state is the payload the specification gives each unit: store buffer
   entries of 512 data, 64 mask and 50 line bits with their order matrices,
@@ -309,7 +309,10 @@ the registered kill and were synthesized again on eba642d.
   data lines, and the fabric's receive buffers. The tag array also holds the
   last row read from each tag copy (704 bits large, 352 small), because the
   RAM wrapper keeps its output after a write or an idle cycle.
-- Every unit's flops are within 35% of that state. The rest are control,
+- The state column was worked out for revision 4b09e07. Since then
+  `gl_coh` keeps an owed-data slot for every snoop id, which the column
+  does not count, and its flops are 64% (small) and 49% (large) above it.
+- Every other unit's flops are within 35% of that state. The rest are control,
   the state pipe's admission slots and bank queue, and the fabric's transmit
   registers. `gl_fab` and `gl_amo` are configured alike in both builds.
 - The tag array was the outlier in logic. Its state, owing and micro-tag
@@ -332,10 +335,10 @@ the registered kill and were synthesized again on eba642d.
   (874 ps of logic between two unit ports). On 32a799f, before the
   registered kill, the same run gave -16.6 ps on that path. Its worst path
   between registers starts at the kill register (+1,094.4 ps).
-- `gl_coh` alone has +52.2 ps on a path from `lock_line_i` to
-  `sh_rd_set_o`, 989 ps of logic between two unit ports. In the block that
-  path starts at the store buffer's lock registers and is not among the
-  worst.
+- `gl_coh` alone in the large build has +105.2 ps on a path from
+  `lock_line_i` to `sh_rd_set_o`, 936 ps of logic between two unit ports.
+  In the block that path starts at the store buffer's lock registers and is
+  not among the worst.
 
 ### Layout
 
@@ -345,87 +348,74 @@ cells. `scripts/pnr_check.py` reads each unit's report (`syn/pnr_report.tcl`)
 and fails when a figure is missing, a line is not understood, a net is
 unrouted, the router left a DRC violation, no reset pin was timed, the port
 delays are not measured from the earliest register at BC (within 1 ps), or
-setup, hold, recovery or removal slack is negative at WC or BC. `PNR_UNITS` names
-the units to run. By default these are every unit of the small build and
-`gl_ld_pipe` and `gl_data_arr` of the large build. The figures come from
-`make pnr-unit-<unit>-<build>`, and the RTL of each unit laid out is the
-same in the released revision.
+setup, hold, recovery or removal slack is negative at WC or BC. The
+registers include the macros, whose clock pins are timing sinks like any
+flop's. `PNR_UNITS` names the units to run. By default these are every unit
+of the small build and `gl_ld_pipe` and `gl_data_arr` of the large build.
 
-| unit | build | revision | cells | die (um) | unrouted nets | router DRC violations | setup WC / BC (ps) | hold WC / BC (ps) | recovery WC / BC (ps) | removal WC / BC (ps) | time (s) | check |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `gl_amo` | small | dd8eb05 | 4,827 | 40.4 x 40.4 | 0 | 0 | +830.0 / +1366.4 | +12.8 / +38.1 | not timed | not timed | 1,006 | passed then |
-| `gl_fab` | small | dd8eb05 | 19,584 | 78.5 x 78.5 | 0 | 0 | +796.1 / +1316.1 | +36.6 / +38.9 | not timed | not timed | 2,681 | passed then |
-| `gl_ld_pipe` | small | dd8eb05 | 7,250 | 47.8 x 47.8 | 0 | 0 | +353.6 / +635.1 | +15.1 / +46.9 | not timed | not timed | 1,328 | passed then |
-| `gl_st_buf` | small | a7ac6c5 | 43,445 | 118.5 x 118.5 | 0 | 0 | +11.6 / +469.1 | +28.2 / +27.6 | +424.6 / +1147.9 | +45.5 / +35.5 | 8,262 | passes |
+The figures come from `make pnr-unit-<unit>-<build> PNR_CORES=4`, run one
+at a time on the shared 8-core machine unless noted. `syn/layout_runs.md`
+records every attempt. The final RTL is revision ddbdd0c. The RTL of
+`gl_ld_pipe`, `gl_data_arr`, `gl_tag_arr` and `gl_st_buf` is the same there
+as in the revisions they were laid out on, and the SDC and flow settings
+have not changed since 2454e7a.
 
-The first three were laid out with two cores each before the port delays,
-the macro spacing and the reset timing below were changed. They have not
-been laid out again, so their check is the old one without recovery and
-removal. `gl_st_buf` was laid out with four cores under the current SDC,
-`pre_cts.tcl`, report and check (its RTL and settings are those of
-revision a7ac6c5; the macro spacing, changed after it started, does not
-apply to a unit without macros). Recovery and removal were timed at 1,411
-reset pins, and its detailed routing took about 13 GB. The other units of
-`PNR_UNITS` have no finished layout with these settings.
+| unit | build | revision | cells | die (um) | unrouted nets | router DRC violations | setup WC / BC (ps) | hold WC / BC (ps) | recovery WC / BC (ps) | removal WC / BC (ps) | earliest register clock BC (ps) | time (s) | check |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `gl_ld_pipe` | small | 2454e7a | 7,328 | 47.9 x 47.9 | 0 | 0 | +350.9 / +630.3 | +47.9 / +35.1 | +1633.1 / +1738.3 | +38.4 / +28.9 | 61.3 | 1,515 | passes |
+| `gl_data_arr` | small | 2454e7a | 12,807 | 175.9 x 175.9 | 0 | 0 | +293.8 / +690.2 | +81.5 / +11.8 | +1578.3 / +1707.0 | +66.6 / +30.2 | 115.5 | 1,979 | passes |
+| `gl_amo` | small | 499c5ea | 4,744 | 40.6 x 40.6 | 0 | 0 | +616.7 / +848.3 | +52.6 / +38.4 | +1494.9 / +1677.6 | +33.8 / +31.7 | 66.7 | 973 | passes |
 
-`gl_data_arr` in the small build, laid out with the current SDC and the
-8 um macro spacing (revision 72db461 of the layout settings), passed clock
-tree synthesis: 687 endpoints started short of hold by at most 72.1 ps,
-and 2,310 hold buffers closed them (+0.011 ps), under the flow's limit.
-Global routing found no setup or hold violation. Its detailed routing had
-not finished when the session's time ran out, so it has no report or check.
-`gl_tag_arr` small stopped in its first attempt, under the old SDC, as told
-below, and `gl_coh` small stopped at pin placement with 4,582 ports for
-4,328 two-track positions, which the one-track pin spacing of `config.mk`
-now allows. Neither has been laid out again, and `gl_mshr` small and both
-large units have not been started. Layouts ran one at a time, and the store
-buffer's alone took 2.3 hours.
+`gl_amo` ran with two cores, beside the `gl_st_buf` layout and both builds'
+synthesis.
+
+The worst hold slack from a data input at BC, on which the margin between
+units is built (section "Synthesis and layout"), is +35.1 ps in
+`gl_ld_pipe`, +11.8 ps in `gl_data_arr` and +40.1 ps in `gl_amo`.
+
+These units were not laid out on the final RTL, or did not finish:
+
+- `gl_tag_arr` small passed clock tree synthesis (one hold buffer) and
+  global routing (two). Its detailed routing was ended by the machine's
+  out-of-memory killer, at 20.1 GB with four threads and again at 16.1 GB
+  with two, while other jobs ran beside it.
+- `gl_st_buf` small was still in detailed routing when these figures were
+  taken. Its last finished layout (revision a7ac6c5, same RTL, port delays
+  from the first register by name) passed with +11.6 ps of setup at WC and
+  +27.6 ps of hold at BC.
+- `gl_fab`, `gl_coh` and `gl_mshr` small changed with the final RTL and were
+  not laid out again for lack of time. `gl_fab` small last passed on dd8eb05
+  under the earlier port delays and without the recovery and removal
+  checks. `gl_coh` and `gl_mshr` small have no finished layout.
+- The large `gl_ld_pipe` and `gl_data_arr` were not started for lack of
+  time.
 
 The large `gl_st_buf` (106,468 cells after synthesis), `gl_tag_arr`
-(146,557), `gl_mshr` (109,042) and `gl_coh` (53,401) are synthesized and
-timed by `make synth-units` but not laid out. A layout of 60,000 cells on
-ASAP7 takes about 18 GB, so the three units past 100,000 cells would not fit
-in the 24 GiB of our machines, and `gl_coh` would take most of it for two
-hours. Their small builds are the same RTL at half the size and are
-in `PNR_UNITS`.
+(146,557), `gl_mshr` (108,798) and `gl_coh` (59,227) are synthesized and
+timed by `make synth-units` but not laid out. The small `gl_tag_arr` (about
+53,000 cells) took more than 16 GB in detailed routing, so a unit of twice
+its size would not fit in the 24 GiB of our machines. Their small
+builds are the same RTL at half the size and are in `PNR_UNITS`.
 
 #### Hold at the data array's write data
 
-`gl_data_arr` in the small build stopped twice in clock tree synthesis at the
-flow's hold buffer limit (2,614 buffers), with the write data pins (`wd_in`)
-of its bank macros 356.9 ps short of hold, and 286.9 ps after the minimum
-input delay went from 30 to 100 ps. The write data reaches `wd_in` from the
-unit's ports (`st_wdata_i`, `amo_i`, `coh_wdata_i`) through one AO222 of the
-bank's port mux, with no flop in the unit. The fakeram Liberty file asks for
-50 ps of hold on `wd_in` (0.050 ns, one file for both corners). After
-synthesis, with the ideal clock, the worst `wd_in` hold slack is +81.3 ps at
-BC and +117.3 ps at WC.
+The write data pins (`wd_in`) of the data array's bank macros are reached
+from the unit's ports (`st_wdata_i`, `amo_i`, `coh_wdata_i`) through one
+AO222 of the bank's port mux, with no flop in the unit. The fakeram Liberty
+file asks for 50 ps of hold on `wd_in` (0.050 ns, one file for both
+corners). In the small build, clock tree synthesis (with the port delays
+still from the first register by name) found 617 of these endpoints up to
+68.6 ps short of hold and closed them with 2,236 hold buffers, under the
+flow's limit. Global routing found none short after the
+port delays were measured from the earliest register.
 
-The cause was the reference of the port delays. Once the tree is built, the
-clock reaches every sink of a large unit several hundred picoseconds late,
-while the SDC launched every input at the ideal edge. In the small
-`gl_tag_arr`, whose layout in this session also stopped in clock tree
-synthesis, every sink was 399 to 564 ps late at WC and 257 to 403 ps at BC.
-Its macro clock pins sat at the early end, because clock tree synthesis
-delays the macro tree by six buffers to meet the register tree. 7,204
-endpoints failed hold by up to 345.9 ps, flops as well as macros, and the
-8,164 hold buffers that fixed them could not be legalized. With the port
-delays measured from a register of the unit instead, the same tree leaves
-one data endpoint short of hold (-35.9 ps at BC), and the flow's hold repair
-closes it and the reset's removal with 2 buffers. We timed that tree by
-running the flow's clock tree synthesis and repair alone on a copy of the
-placement.
-
-With the new SDC, the data array's next layout stopped at the buffer limit
-again, with 487 endpoints short by up to 173.4 ps at BC. This time one macro
-group was late. The macros sat 4 um apart with no placement rows in the
-channels, and their clock pins are at the top left corner of each macro.
-The leaf clock buffer of four top-row macros was placed in such a channel
-and moved 78.5 um away by detailed placement, which left 231.8 ps of wire
-(BC) to their clock pins and their clock at 471.4 ps against 209 to 282 ps
-for the flops (found the same way, on a copy of the placement). The macros
-now go 8 um apart (`MACRO_PLACE_HALO = 4 4`),
-which leaves 4 um of rows in every channel.
+The macros go 8 um apart (`MACRO_PLACE_HALO = 4 4`). The platform cuts
+placement rows 2 um short of every macro, so at 4 um apart a channel has no
+rows, and a leaf clock buffer placed there is legalized far away. In one
+layout this left 231.8 ps of wire (BC) on the clock pins of four bank
+macros, whose clock then came 190 ps after the latest flop. The macros'
+clock now arrives within the flops' range (120 to 175 ps at BC, against
+115.5 to 181.1 ps for every register).
 
 #### Reset timing
 
@@ -516,6 +506,20 @@ late from a register, synthesized from that revision with `make synth`:
 | small | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 61 |
 | large | `make netlist-test` | passes: 4,649 cycles, 1,015 loads answered on port 0 and 985 on port 1, 1,500 stores, no reference model error | 1,825 |
 | large | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 151 |
+
+On the netlists of revision 499c5ea, whose RTL is the final one (ddbdd0c),
+from the `make synth` runs of the table of both builds above:
+
+| build | target | result | time (s) |
+|---|---|---|---|
+| small | `make netlist-test` | passes: 8,987 cycles, 2,000 loads answered on port 0, 1,500 stores, no reference model error | 427 |
+| small | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 31 |
+| large | `make netlist-test` | not run: the image build takes about 11 GB and half an hour, which did not fit beside the layouts before these figures were taken | |
+| large | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 73 |
+
+The planted-fault targets were not run on these netlists. The times of
+`make netlist-reset` are the ones the target prints, for the Icarus build
+and the run.
 
 Most of `make netlist-test` is the image build. For the small build Yosys
 flattens the netlist in about 2 minutes, and Verilator takes 12 minutes and
@@ -753,7 +757,7 @@ Cover points that no test reaches yet are listed with their reasons in
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit (268 s at a load of 12 to 14), and these parts would not fit. Neither copy has a line that meets both snoop kinds (an O line that a SnpUnique invalidates, or an Upgrade from O that it converts) or a SnpUnique while a load miss is open beside another read or fill. Only `make model-state-pipe-full` checks those. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
-| `make pnr` has not passed with the current constraints | Of `PNR_UNITS`, only `gl_st_buf` small has a layout under the current constraints, and it passes (setup +11.6 ps at WC, hold, recovery and removal positive at WC and BC). `gl_data_arr` small passed clock tree synthesis and global routing, and its detailed routing did not finish in the session. `gl_tag_arr` small (old SDC) and `gl_coh` small (pin placement, since fixed) stopped in their first attempts. `gl_mshr` small and the large `gl_ld_pipe` and `gl_data_arr` were not started. `gl_amo`, `gl_fab` and `gl_ld_pipe` small passed under the earlier port delays, without the recovery and removal checks. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
+| `make pnr` has not passed on the final RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr` and `gl_amo` small pass with the current constraints (the first two on RTL that is unchanged in the final revision). `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was still in detailed routing when these figures were taken. `gl_fab`, `gl_coh` and `gl_mshr` small, whose RTL changed, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
 | The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 5 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
@@ -769,4 +773,4 @@ Cover points that no test reaches yet are listed with their reasons in
 | Coverage counts a line once per source position | A line or branch is hit if any instance in either build hit it, so a line reached only in one build counts as covered in both. |
 | A notice mark meeting a kill is tested in the MSHR testbench only | Design review rows R42 and R45 (a mark in the cycle after a kill, and the second mark after the last covered answer is killed) are reached by `mshr_kill_*` and `mshr_notice_*`. The top-level kill tests run without snoops, so no eviction notice meets a kill there. |
 | No test checks whether a killed load sends a read | A load killed in the cycle of its miss may now allocate an MSHR and send a read (interface chapter, section "Kill"). The reference model accepts the read and install either way, and no test counts such reads. |
-| The hold margin between units is 24 ps short of checked | Inputs assume a far flop's clock-to-output delay of 34 ps from the unit's own tree, while outputs are held only to -10 ps, so 24 ps of the hold budget between two units is not covered by either unit's check. |
+| The hold margin between units is 24 ps short of checked | Inputs assume a far flop's clock-to-output delay of 34 ps, while outputs are held only to -10 ps, both from the unit's earliest register clock at BC, so 24 ps of the hold budget between two units is covered by neither unit's check. When the block's tree reaches both units' clock ports together, a path from unit S to unit R has real hold slack of at least R's input hold slack, plus S's earliest register clock less R's, less 24 ps, all at BC (section "Synthesis and layout"). Between the units laid out, this is negative into `gl_data_arr`, whose tree is deeper: -66.4 ps from `gl_ld_pipe` (11.8 + 61.3 - 115.5 - 24) and -61.0 ps from `gl_amo`. Those boundaries are not shown safe unless the block's tree reaches the data array's clock port that much earlier, or hold buffers are added there. The other pairs laid out have +10.7 to +65.3 ps. |

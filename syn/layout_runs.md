@@ -1,0 +1,33 @@
+# Layout runs
+
+Every attempt of `make pnr-unit-<unit>-<build>` with `PNR_CORES=4`, one at a
+time on the shared 8-core machine, checked with `scripts/pnr_check.py`.
+Slacks are in ps as WC / BC, and the earliest register clock is at BC on the
+extracted parasitics. Time is the flow's wall clock, without the report.
+
+| unit | build | revision | cells | die (um) | unrouted nets | router DRC violations | setup (ps) | hold (ps) | recovery (ps) | removal (ps) | earliest clock BC (ps) | time (s) | check |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `gl_ld_pipe` | small | 2454e7a | 7,328 | 47.9 x 47.9 | 0 | 0 | +350.9 / +630.3 | +47.9 / +35.1 | +1633.1 / +1738.3 | +38.4 / +28.9 | 61.3 | 1,515 | passes |
+| `gl_data_arr` | small | 2454e7a | 12,807 | 175.9 x 175.9 | 0 | 0 | +293.8 / +690.2 | +81.5 / +11.8 | +1578.3 / +1707.0 | +66.6 / +30.2 | 115.5 | 1,979 | passes |
+| `gl_tag_arr` | small | 2454e7a | | 182.7 x 182.7 | | | | | | | | 3,529 | no report |
+| `gl_amo` | small | 499c5ea | 4,744 | 40.6 x 40.6 | 0 | 0 | +616.7 / +848.3 | +52.6 / +38.4 | +1494.9 / +1677.6 | +33.8 / +31.7 | 66.7 | 973 | passes |
+| `gl_st_buf` | small | 1a6db7d | | | | | | | | | | | not finished |
+
+Notes
+- `gl_ld_pipe` small: the pin chosen after clock tree synthesis was 2.8 ps
+  after the earliest register on the extracted parasitics, so the report
+  measured the ports from the earliest.
+- `gl_data_arr` small: clock tree synthesis inserted 2,236 hold buffers for
+  617 endpoints (write data of the bank macros, worst -68.6 ps before repair), measured from the first register by name. Global routing found
+  no hold violation after the ports were measured from the earliest
+  register. The macros count as registers and reach their clock at 120 to
+  175 ps at BC.
+- `gl_tag_arr` small: clock tree synthesis and global routing passed (one
+  and two hold buffers). Detailed routing was ended by the kernel's
+  out-of-memory killer twice, at 20.1 GB with four threads and, resumed from
+  global routing, at 16.1 GB with two threads while other jobs compiled on
+  the machine. The time is both parts together.
+- `gl_amo` small: two cores, beside the `gl_st_buf` layout and both
+  builds' synthesis.
+- `gl_st_buf` small: still in detailed routing (second of its optimization
+  iterations, 13.8 GB) when the figures were taken for the README.
