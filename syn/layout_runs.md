@@ -29,5 +29,6 @@ Notes
   the machine. The time is both parts together.
 - `gl_amo` small: two cores, beside the `gl_st_buf` layout and both
   builds' synthesis.
-- `gl_st_buf` small: still in detailed routing (second of its optimization
-  iterations, 13.8 GB) when the figures were taken for the README.
+- `gl_st_buf` small: still in detailed routing (its second optimization
+  iteration, 13.8 GB, 11,565 violations after the first) when the figures
+  were taken for the README, and stopped there.
