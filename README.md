@@ -292,8 +292,7 @@ cores, run side by side). Times are wall clock.
 Each unit alone, from `make synth-unit-<unit>-<build>`, beside the state it
 must hold. `gl_amo`, `gl_fab` and `gl_coh` in both builds and the small
 `gl_mshr` were synthesized on revision 499c5ea, whose RTL is the final one
-(ddbdd0c). The large `gl_mshr` is from eba642d and has not been synthesized
-alone on the final RTL. `gl_ld_pipe` is from eba642d, `gl_st_buf`,
+(ddbdd0c), and the large `gl_mshr` on ddbdd0c itself. `gl_ld_pipe` is from eba642d, `gl_st_buf`,
 `gl_data_arr` and the rest from 4b09e07 (`gl_tag_arr` on 780e970, and the
 large `gl_st_buf` on cc933d6, whose logic is the same), and their RTL has not
 changed since.
@@ -308,7 +307,7 @@ changed since.
 | `gl_tag_arr` | small | 53,038 | 7,298 | 6,592 + 704 | 4 | 12,901 | +605.2 | 163 |
 | `gl_data_arr` | large | 12,790 | 595 | 0 + 512 | 32 | 23,330 | +533.4 | 30 |
 | `gl_data_arr` | small | 7,950 | 544 | 0 + 512 | 16 | 11,868 | +631.1 | 28 |
-| `gl_mshr` | large | 108,798 | 9,745 | 8,924 | 0 | 13,291 | +167.9 | 1,459 |
+| `gl_mshr` | large | 111,620 | 9,805 | 8,924 | 0 | 13,563 | +4.3 | 502 |
 | `gl_mshr` | small | 41,240 | 4,100 | 3,728 | 0 | 5,178 | +215.1 | 131 |
 | `gl_coh` | large | 59,227 | 7,330 | 4,920 | 0 | 7,490 | +105.2 | 86 |
 | `gl_coh` | small | 37,059 | 5,646 | 3,444 | 0 | 5,009 | +247.1 | 57 |
@@ -344,12 +343,13 @@ changed since.
   word of every entry for each pipe, and most of the tag array's logic is the
   read ports of its flop arrays (two micro-tag rows, five state rows) and the
   enable of every flop, because ASAP7 has no flop with an enable.
-- `gl_mshr` alone in the large build has +167.9 ps on a path from
+- `gl_mshr` alone in the large build has +4.3 ps on a path from
   `miss_req_i` to `perm_res_o` through the allocation, where the store
   buffer's permission miss is decided after the loads of the same cycle
-  (874 ps of logic between two unit ports). On 32a799f, before the
-  registered kill, the same run gave -16.6 ps on that path. Its worst path
-  between registers starts at the kill register (+1,094.4 ps).
+  (1,037 ps of logic between two unit ports, against 874 ps and +167.9 ps on
+  eba642d). The allocation now also passes over MSHRs whose txn has a
+  CompAck held for its install. Its worst path between registers starts at
+  the kill register (+988.3 ps).
 - `gl_coh` alone in the large build has +105.2 ps on a path from
   `lock_line_i` to `sh_rd_set_o`, 936 ps of logic between two unit ports.
   In the block that path starts at the store buffer's lock registers and is
