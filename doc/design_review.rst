@@ -413,8 +413,9 @@ failure.
      - The microarchitecture chapter now says that such a store is lost.
        Merging is not blocked, because the interface chapter already lets a
        store that transfers after the first error beat be dropped, and the
-       reference model accepts drops of stores up to 16 cycles after the last
-       error beat, so neither needed a change.
+       reference model accepts drops of stores that transfer less than
+       ``FillErrorBound`` cycles after the last beat, so neither needed a
+       change.
      - ``st_buf_wait_error``, whose testbench now sends error wakes for
        lines with a store presented, requires a store that merges in the
        cycle of its entry's error wake and counts it lost in its model, and

@@ -20,11 +20,9 @@ extern "C" {
 #define NUM_IDS 128
 #define MAX_KEYS 256
 #define MAX_OPEN 32
-// A load may merge into an MSHR whose error beats are already in the cache's receive buffer.
+// A Comp taken as a grant error has no beats to count from, and an atomic's ERROR has no stated
+// bound, so both may come for requests up to this long after the first flagged beat or grant.
 #define ERR_SLACK 32
-// A store may merge into the entry that a fill error drops until a few cycles after the last
-// error beat.
-#define DROP_SLACK 16
 #define MAX_DROPPABLE 64
 
 // LINE STATES, as gl_moesi_e
@@ -78,6 +76,7 @@ typedef struct {
   version_t versions[MAX_VERSIONS];
   int state[MAX_AGENTS];
   uint64_t err_fill[MAX_ERRFILLS];
+  uint64_t err_last[MAX_ERRFILLS];  // last beat of each error fill, NOT_YET for a Comp
   int num_err_fill;
   store_t *stores;
   int num_stores;
@@ -124,6 +123,10 @@ static long checked_stores;
 static long performed_stores;
 static long dropped_stores;
 static uint64_t performed_before;  // every store that transferred before this cycle is performed
+
+// A store that transfers this many cycles or more after the last beat of an error fill of its
+// line is performed, and a load whose request transfers that late gets no ERROR from the fill.
+static uint64_t fill_error_bound;
 
 static void fail(uint64_t cycle, const char *fmt, ...) __attribute__((format(printf, 2, 3)));
 
@@ -184,8 +187,11 @@ void gl_ref_init(int agents, int verbosity) {
   memset(opens, 0, sizeof(opens));
   errors = 0;
   performed_before = 0;
+  fill_error_bound = 0;
   atomics_init();
 }
+
+void gl_ref_fill_error_bound(int cycles) { fill_error_bound = (uint64_t)cycles; }
 
 // a new value of the line in its coherence order
 void gl_ref_version(int64_t line, const svBitVecVal *data, int64_t cycle) {
@@ -238,6 +244,7 @@ void gl_ref_state(int agent, int64_t line, int state, int64_t cycle) {
 void gl_ref_error_fill(int64_t line, int64_t cycle) {
   line_t *entry = find_line((uint64_t)line, 1);
   entry->err_fill[entry->num_err_fill % MAX_ERRFILLS] = (uint64_t)cycle;
+  entry->err_last[entry->num_err_fill % MAX_ERRFILLS] = NOT_YET;
   entry->num_err_fill++;
 }
 
@@ -388,9 +395,9 @@ static void advance_live(line_t *entry) {
 
 // FILL ERRORS
 // A CompData with the error flag drops the store buffer entry that waits on it, which holds the
-// oldest live stores of its line, and stores merge into it until the drop. Entry bounds do not
-// show at the ports, so any prefix of the line's live stores that transferred before drop_until
-// may be gone. Later data, a clean departure, an atomic, a CBO or a flush-all tells how many,
+// oldest live stores of its line, and stores merge into it until the drop, which comes less than
+// fill_error_bound cycles after the last beat. Entry bounds do not show at the ports, so any
+// prefix of the line's live stores that transferred before drop_until may be gone. Later data, a clean departure, an atomic, a CBO or a flush-all tells how many,
 // and until then a load may see them or not.
 static int droppable(line_t *entry, int *index) {
   int count = 0;
@@ -685,11 +692,15 @@ static void drop_stores(line_t *entry, uint64_t before) {
   advance_live(entry);
 }
 
-// a beat of a fill error for the line, which may drop the stores waiting on it
+// A beat of an error fill for the line, from its first flagged beat on. The fill may drop the
+// stores waiting on it, and each beat moves the end of its window.
 void gl_ref_st_drop_line(int64_t line, int64_t cycle) {
   line_t *entry = find_line((uint64_t)line, 1);
-  uint64_t until = (uint64_t)cycle + DROP_SLACK;
+  uint64_t until = (uint64_t)cycle + fill_error_bound;
+  int last = (entry->num_err_fill - 1) % MAX_ERRFILLS;
   if (until > entry->drop_until) entry->drop_until = until;
+  if (entry->num_err_fill > 0 && entry->err_fill[last] <= (uint64_t)cycle)
+    entry->err_last[last] = (uint64_t)cycle;
 }
 
 // reset of the cache: every store not yet seen in data is lost
@@ -855,8 +866,22 @@ int gl_ref_ld_rsp(int port, int id, int status, int64_t value, int64_t cycle) {
   entry = find_line(load->line, 0);
   if (status == LD_ERROR) {
     int ok = 0;
-    for (int i = 0; entry && i < entry->num_err_fill && i < MAX_ERRFILLS; i++)
-      if (entry->err_fill[i] + ERR_SLACK >= load->issue && entry->err_fill[i] <= now) ok = 1;
+    uint64_t late_beat = NOT_YET;
+    for (int i = 0; entry && i < entry->num_err_fill && i < MAX_ERRFILLS; i++) {
+      uint64_t last = entry->err_last[i];
+      uint64_t until = last == NOT_YET ? entry->err_fill[i] + ERR_SLACK + 1 : last + fill_error_bound;
+      if (entry->err_fill[i] > now) continue;
+      if (load->issue < until) ok = 1;
+      else if (last != NOT_YET) late_beat = last;
+    }
+    if (!ok && late_beat != NOT_YET) {
+      fail(cycle,
+           "load id %d to line %llx got ERROR, but its request transferred at cycle %llu, %llu "
+           "cycles after the last beat of the line's error fill (bound %llu)",
+           id, (unsigned long long)load->line, (unsigned long long)load->issue,
+           (unsigned long long)(load->issue - late_beat), (unsigned long long)fill_error_bound);
+      return 1;
+    }
     if (!ok) {
       fail(cycle, "load id %d to line %llx got ERROR without an error fill in its lifetime", id,
            (unsigned long long)load->line);

@@ -84,6 +84,7 @@ module gl_tb_home
     longint unsigned             accept;
     bit                          last;
     bit                          first_error;  // first beat of the fill with the error flag
+    bit                          error_seen;  // this or an earlier beat of the fill has the flag
     logic            [LineW-1:0] line;
   endclass
 
@@ -170,6 +171,7 @@ module gl_tb_home
   // DIRECTED CONTROLS
   bit hold_req;  // the cache's REQ flits stay unread
   bit hold_dat;  // no CompData beat is sent
+  bit hold_dat_out;  // no DAT out credit is returned, REQ credits still are
   bit hold_comp;  // Comps to the cache wait here, other responses go on
   bit hold_snp;  // snoops to the cache wait here, as if slow in the fabric
   gl_rsp_in_flit_t comp_held[$];
@@ -472,6 +474,7 @@ module gl_tb_home
       end else begin
         longint unsigned last_due = t.accept + 64'(draw_latency()) - 1;
         longint unsigned slots[NumBeats];
+        bit flagged = 1'b0;
         if (last_due < cycle + 2) last_due = cycle + 2;
         if (error) error_fills++;
         if (error) error_next_read = 1'b0;
@@ -507,6 +510,8 @@ module gl_tb_home
           bit beat_error = error;
           if (t.bad_grant && error && bad_error_beat >= 0) beat_error = i == bad_error_beat;
           beat.first_error = beat_error && (i == 0 || (t.bad_grant && bad_error_beat >= 0));
+          flagged = flagged || beat_error;
+          beat.error_seen = flagged;
           beat.flit.txn = TxnW'(req.id);
           beat.flit.grant = (error && !t.bad_grant) ? MoesiI : gl_moesi_e'(sent_grant);
           if (t.bad_grant && i != 0) beat.flit.grant = gl_moesi_e'(bad_grant_second);
@@ -1333,7 +1338,7 @@ module gl_tb_home
     // OUTPUTS TO THE CACHE
     req_credit_d <= (link == LinkUp) && !starve && pop_credit(0);
     rsp_out_credit_d <= (link == LinkUp) && pop_credit(1);
-    dat_out_credit_d <= (link == LinkUp) && !starve && pop_credit(2);
+    dat_out_credit_d <= (link == LinkUp) && !starve && !hold_dat_out && pop_credit(2);
     snp_valid_d <= 1'b0;
     rsp_in_valid_d <= 1'b0;
     dat_in_valid_d <= 1'b0;
@@ -1390,7 +1395,8 @@ module gl_tb_home
                 ));
         // an error fill counts from its first flagged beat, since no load can see it earlier
         if (beat.first_error) gl_ref_error_fill(64'(beat.line), 64'(cycle + 1));
-        if (beat.flit.error) gl_ref_st_drop_line(64'(beat.line), 64'(cycle + 1));
+        // every beat from the first flagged one on, so the model counts from the fill's last beat
+        if (beat.error_seen) gl_ref_st_drop_line(64'(beat.line), 64'(cycle + 1));
         if (!beat.last && !beat.flit.error) begin
           if (!copies_granted.exists(beat.line)) copies_granted[beat.line] = 0;
           copies_granted[beat.line]++;

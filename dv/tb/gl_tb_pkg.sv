@@ -7,6 +7,9 @@ package gl_tb_pkg;
   localparam int unsigned MaxAgents = MaxPeers + 1;  // agent 0 is the cache under test
   localparam int unsigned LqSize = 64;
   localparam int unsigned LrHoldMax = 12;  // CONTROL.LR_HOLD limit and reset value
+  // A store that transfers this many cycles or more after the last beat of an error fill of its
+  // line is performed, and a load whose request transfers that late gets no ERROR from the fill.
+  localparam int unsigned FillErrorBound = 8;
 
   typedef logic [LineBits-1:0] line_data_t;
 
@@ -109,6 +112,7 @@ package gl_tb_pkg;
     input longint line,
     input longint cycle
   );
+  import "DPI-C" function void gl_ref_fill_error_bound(input int cycles);
   import "DPI-C" function void gl_ref_st_drop_line(
     input longint line,
     input longint cycle
