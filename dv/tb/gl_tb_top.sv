@@ -1035,6 +1035,7 @@ module gl_tb_top
       else if (checks_test(test)) run_directed_checks();
       else if (amo_test(test)) run_directed_amo();
       else if (kills_test(test)) run_directed_kills();
+      else if (bounds_test(test)) run_directed_bounds();
       else run_directed();
     end
 
@@ -1091,5 +1092,6 @@ module gl_tb_top
   `include "gl_tb_directed_grants.svh"
   `include "gl_tb_directed_races.svh"
   `include "gl_tb_directed_kills.svh"
+  `include "gl_tb_directed_bounds.svh"
 
 endmodule
