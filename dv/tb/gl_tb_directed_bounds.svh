@@ -1,3 +1,6 @@
+  bit bounds_go;  // a test of this file runs, and its watches below are on
+  bit bounds_done;
+
   // FABRIC WATCH
   // Reads and upgrades of the cache by txn, each with its CompData beats or Comp and its CompAck,
   // all taken from the ports. CompAcks of one txn leave in order, so a CompAck belongs to the
@@ -193,7 +196,7 @@
       fab_reads.delete();
       held_ack_cycle.delete();
       store_pending = 0;
-    end else begin
+    end else if (bounds_go) begin
       fab_watch_step();
       if (amo_watch) amo_watch_step();
       ld_watch_step();
@@ -762,9 +765,6 @@
   endtask
 
   // DISPATCH
-  bit bounds_go;
-  bit bounds_done;
-
   `define GL_BOUNDS_DIRECTED(name, body) \
   initial begin \
     wait (bounds_go); \
