@@ -1,4 +1,4 @@
-  bit bounds_go;  // a test of this file runs, and its watches below are on
+  bit bounds_go;  // a test of this file runs
   bit bounds_done;
 
   // FABRIC WATCH
@@ -196,10 +196,10 @@
       fab_reads.delete();
       held_ack_cycle.delete();
       store_pending = 0;
-    end else if (bounds_go) begin
+    end else begin
       fab_watch_step();
       if (amo_watch) amo_watch_step();
-      ld_watch_step();
+      if (bounds_go) ld_watch_step();
     end
   end
 
