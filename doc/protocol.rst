@@ -35,6 +35,8 @@ A transaction of the cache is named by ``txn``, which is ``{victim, index}``.
 With ``victim`` low, ``index`` is the MSHR that sent the read or upgrade. With
 ``victim`` high, it is the victim buffer entry of a WriteBack or WriteClean.
 A snoop is named by the home's ``snp_id``, which the cache returns unchanged.
+The home can have up to 64 snoops open at a cache, one per ``snp_id``, and
+the cache keeps the data it still owes a snoop under that id (H6).
 
 REQ (``gl_req_flit_t``)
 
@@ -88,7 +90,7 @@ field         bits  meaning
 ============= ===== =============================================================
 ``op``        1     WbData or SnpData
 ``id``        6     ``txn`` of the WbGo for WbData, ``snp_id`` for SnpData
-``beat``      1     which half of the line
+``beat``      1     which half of the line; beat 0 leaves first
 ``data``      256   line bytes 32 x ``beat`` up
 ============= ===== =============================================================
 
@@ -104,8 +106,8 @@ field         bits  meaning
 ``data``      256   line bytes 32 x ``beat`` up
 ============= ===== =============================================================
 
-The two beats of one CompData are sent back to back on DAT in, with no beat of
-another transaction between them. The cache takes a fill buffer line at the
+On DAT in, no beat of another transaction may come between the two beats of
+one CompData, but idle cycles may. The cache takes a fill buffer line at the
 first beat and frees it only after the install, so with beats of several reads
 interleaved the head of DAT in could wait for a fill buffer line that only a
 second beat behind it can free. The cache does not check this rule, and a home
@@ -181,8 +183,8 @@ victim         victim buffer (WriteBack),   WbGo and the WbData sent, or WbStale
                line I
 clean pin      victim buffer (WriteClean),  WbGo and the WbData sent, or WbStale
                line M or O in its way
-owing          way in O or I                the SnpData read out into a snoop data
-                                            buffer
+owing          way in O or I, or a fill     the SnpData read out into a snoop data
+               buffer line                  buffer
 ============== ============================ ==========================================
 
 A victim or clean pin entry that a snoop has hit is stale. A stale entry sends
@@ -237,7 +239,7 @@ install wait      as the stable row of  as the stable row of  I, the install
 victim            I, data, entry stale  I, data, entry stale  I, entry stale
 clean pin in M    O, data, entry stays  I, data, entry stale  I, entry stale
 clean pin in O    O, data, entry stays  I, data, entry stale  I, entry stale
-owing             protocol error        protocol error        protocol error
+owing             dropped, error        dropped, error        dropped, error
 hold window open  waits in the snoop    waits                 waits
 on the line       wait slot
 ================= ===================== ===================== =====================
@@ -245,13 +247,30 @@ on the line       wait slot
 SnpInvalid drops dirty data without sending it. The home sends it to an O
 owner only when another holder upgrades, and that holder's copy is the same
 data and becomes M. SnpInvalid never meets M in a correct home, because M has
-no other holder that could upgrade, but the table still defines the answer. Every snoop gets exactly one SnpResp. Data for it comes
-from a snoop data buffer, or from the victim or fill buffer entry itself, so the
-response never waits behind WbData. A snoop that hits a victim answers with the
-victim's data and leaves the entry stale.
+no other holder that could upgrade, but the table still defines the answer.
+Every snoop that is not a protocol error gets exactly one SnpResp. Data for it
+comes from a snoop data buffer, or from the victim or fill buffer entry itself,
+so the response never waits behind WbData. A snoop that hits a victim answers
+with the victim's data and leaves the entry stale.
 
-Responses. The cache finds the MSHR or victim buffer entry by ``txn``. An
-arriving flit that the entry does not expect is a protocol error.
+Two snoops are protocol errors, because a home that keeps H6 never sends them.
+
+* A snoop on a line that is owing, whether its data waits in a way whose tag
+  matches (in O, or left in I) or in a fill buffer line.
+* A snoop whose ``snp_id`` is that of a snoop whose data is still owed at the
+  cache, whatever its line.
+
+The cache drops such a snoop and sets the sticky protocol error bit, as for
+any other error (see below). The snoop gets no SnpResp and no data, and no
+state changes for it. The earlier snoop is answered as before, and its data
+is sent once.
+
+Responses. The cache finds the MSHR or victim buffer entry by ``txn``. A
+``txn`` with ``victim`` high and an ``index`` of ``Cfg.NumVictBuf`` or more
+names no entry. An arriving flit that the entry does not expect is a protocol
+error. The victim, clean pin and stale entry rows hold until the entry takes
+its WbGo or WbStale, and the answered entry row holds from then until the
+entry frees.
 
 =============== ================== ============== ================= ============ ============
 condition       CompData           CompData with  Comp              WbGo         WbStale
@@ -274,6 +293,9 @@ clean pin       error              error          error             WbData from 
                                                                     S; entry
                                                                     frees
 stale entry     error              error          error             error        entry frees
+                                                                                 after its
+                                                                                 SnpData
+answered entry  error              error          error             error        error
 no entry        error              error          error             error        error
 =============== ================== ============== ================= ============ ============
 
@@ -305,8 +327,8 @@ store buffer entries for the line are dropped with a sticky error and its
 address, nothing is installed and CompAck is still sent. A home that sets the
 flag on one beat only breaks the rule that it is equal in both beats. The
 cache then takes the whole CompData as flagged, and every target not yet
-answered gets ERROR, so no load is answered with data after the notice that
-the line was not installed. Loads already answered from a clean first beat
+answered gets ERROR, so no load gets data from the line once the cache has
+decided not to install it. Loads already answered from a clean first beat
 keep their data.
 
 Grant checks
@@ -439,9 +461,11 @@ The home cannot tell E from M, and after a WriteClean its owner may be clean.
   ignored.
 * H5. The home always sinks RSP and DAT flits. SnpData may arrive before its
   SnpResp, and the home keeps it until the response is in.
-* H6. The home never has two snoops open for one line at one cache. A snoop is
-  complete when its SnpResp and, if flagged, both beats of its SnpData have
-  arrived.
+* H6. The home never has two snoops open for one line at one cache, and it
+  never sends a ``snp_id`` to a cache while the snoop that last carried it
+  there is open. A snoop is complete when its SnpResp and, if flagged, both
+  beats of its SnpData have arrived, and it stays open across a drop of the
+  link's acknowledge until then.
 * H7. Grants, given when every snoop of the transaction is complete:
 
   ============================ ================================== ===============================
