@@ -672,12 +672,14 @@
   // A, whose CompData has the error flag, and a store and a load to A transfer a chosen number of
   // cycles after its last beat. The WbGos follow 150 cycles after that beat. From FillErrorBound
   // cycles on, the store must be performed and the load must not get ERROR.
-  int unsigned error_offsets[6] = '{2, 8, 20, 32, 48, 80};
+  int unsigned error_offsets[7] = '{2, 3, 8, 20, 32, 48, 80};
 
   task automatic test_store_after_error_fill();
     logic [RegW-1:0] value;
     int unsigned stores_checked = 0;
     int unsigned loads_checked = 0;
+    int unsigned late_offsets = 0;
+    foreach (error_offsets[e]) if (error_offsets[e] >= FillErrorBound) late_offsets++;
     foreach (error_offsets[e]) begin
       int unsigned offset = error_offsets[e];
       int unsigned set = (e * 9 + 4) % NumSets;
@@ -759,9 +761,9 @@
       reg_write(RegErrAddr, 64'h8000_0000_0000_0000);
     end
     expect_at_least("stores sent FillErrorBound or more cycles after an error fill's last beat",
-                    stores_checked, 5);
+                    stores_checked, late_offsets);
     expect_at_least("loads sent FillErrorBound or more cycles after an error fill's last beat",
-                    loads_checked, 5);
+                    loads_checked, late_offsets);
   endtask
 
   // DISPATCH

@@ -9,7 +9,7 @@ package gl_tb_pkg;
   localparam int unsigned LrHoldMax = 12;  // CONTROL.LR_HOLD limit and reset value
   // A store that transfers this many cycles or more after the last beat of an error fill of its
   // line is performed, and a load whose request transfers that late gets no ERROR from the fill.
-  localparam int unsigned FillErrorBound = 8;
+  localparam int unsigned FillErrorBound = 3;
 
   typedef logic [LineBits-1:0] line_data_t;
 
