@@ -4,7 +4,9 @@
   // FABRIC WATCH
   // Reads and upgrades of the cache by txn, each with its CompData beats or Comp and its CompAck,
   // all taken from the ports. CompAcks of one txn leave in order, so a CompAck belongs to the
-  // oldest answer on its txn that has none yet.
+  // oldest answer on its txn that has none yet. A CompData is in once its last beat has left the
+  // DAT in receive buffer, which the credit returned for that entry shows. Beats wait there while
+  // every fill buffer line is taken, and the CompAck bound counts from then.
   class gl_tb_fab_read;
     gl_req_op_e       op;
     logic [LineW-1:0] line;
@@ -14,6 +16,8 @@
     bit               error;
     int unsigned      beats;
     longint unsigned  done;  // cycle of the last beat or of the Comp, 0 before
+    int unsigned      last_beat;  // number of the last beat among those since the link came up
+    longint unsigned  taken;  // cycle the last beat left the receive buffer, 0 before
     longint unsigned  acked;
     bit               late;  // reported
   endclass
@@ -36,6 +40,8 @@
   longint unsigned  error_last_beat    [logic [LineW-1:0]];  // of the line's latest error fill
   int unsigned      set_leaves         [int];  // Evicts and WriteBacks of the cache per set
   int unsigned      line_writebacks    [logic [LineW-1:0]];
+  int unsigned      dat_in_beats;  // since the link came up
+  int unsigned      dat_in_credits;
 
   function automatic gl_tb_fab_read fab_unanswered(int txn);
     if (!fab_reads.exists(txn)) return null;
@@ -69,13 +75,16 @@
     end
 
     // answers
+    if (dat_in_credit) dat_in_credits++;
     if (dat_in_valid) begin
       gl_tb_fab_read read = fab_unanswered(int'(dat_in_flit.txn));
+      dat_in_beats++;
       if (read != null) begin
         read.beats++;
         read.error = read.error || dat_in_flit.error;
         if (read.beats == NumBeats) begin
           read.done = cycle;
+          read.last_beat = dat_in_beats;
           line_fill_done[read.line] = cycle;
           if (read.error) error_last_beat[read.line] = cycle;
         end
@@ -86,6 +95,7 @@
       if (read != null && read.beats == 0) begin
         read.comp = 1'b1;
         read.done = cycle;
+        read.taken = cycle;
         line_fill_done[read.line] = cycle;
       end
     end
@@ -102,7 +112,8 @@
         last_ack_cycle[txn] = cycle;
         if (read.strict) begin
           acks_checked++;
-          if (int'(cycle - read.done) > worst_ack) worst_ack = int'(cycle - read.done);
+          if (read.taken != 0 && int'(cycle - read.taken) > worst_ack)
+            worst_ack = int'(cycle - read.taken);
         end else begin
           held_ack_cycle[txn] = cycle;
         end
@@ -115,15 +126,19 @@
     foreach (fab_reads[txn]) begin
       gl_tb_fab_read read = fab_reads[txn][0];
       longint unsigned from;
-      if (!read.strict || read.done == 0 || read.late) continue;
-      from = read.done;
+      foreach (fab_reads[txn][i])
+      if (fab_reads[txn][i].done != 0 && fab_reads[txn][i].taken == 0 &&
+          dat_in_credits >= Cfg.DatInDepth + fab_reads[txn][i].last_beat)
+        fab_reads[txn][i].taken = cycle;
+      if (!read.strict || read.taken == 0 || read.late) continue;
+      from = read.taken;
       if (held_ack_cycle.exists(txn) && held_ack_cycle[txn] > from) from = held_ack_cycle[txn];
       if (cycle > from + CompAckBound) begin
         read.late = 1'b1;
         acks_late++;
         tb_error($sformatf(
-                 "no CompAck for the CompData of line %h on txn %0d by cycle %0d: its last beat came in cycle %0d, and the txn's previous CompAck left in cycle %0d (bound %0d cycles)",
-                 read.line, txn, cycle, read.done,
+                 "no CompAck for the CompData of line %h on txn %0d by cycle %0d: its last beat came in cycle %0d and left the receive buffer in cycle %0d, and the txn's previous CompAck left in cycle %0d (bound %0d cycles)",
+                 read.line, txn, cycle, read.done, read.taken,
                  last_ack_cycle.exists(txn) ? last_ack_cycle[txn] : 0, CompAckBound));
       end
     end
@@ -195,6 +210,8 @@
     if (!rst_n || !(link_req && link_ack)) begin
       fab_reads.delete();
       held_ack_cycle.delete();
+      dat_in_beats = 0;
+      dat_in_credits = 0;
       store_pending = 0;
     end else begin
       fab_watch_step();
@@ -311,6 +328,15 @@
       if (timed_out(start, 20000, {"the cache never gave its lines back ", when})) give_up();
     end
   endtask
+
+  // With DAT in idle every entry has left the receive buffer, so the credits returned are its
+  // depth and one per beat. Otherwise the CompAck bound would start from the wrong beat.
+  function automatic void check_dat_in_count(string when);
+    directed_checks++;
+    if (dat_in_credits != Cfg.DatInDepth + dat_in_beats)
+      tb_error($sformatf("%s: %0d DAT in credits returned for %0d beats and a depth of %0d", when,
+                         dat_in_credits, dat_in_beats, Cfg.DatInDepth));
+  endfunction
 
   function automatic int unsigned leaves_of(int unsigned set);
     return set_leaves.exists(int'(set)) ? set_leaves[int'(set)] : 0;
@@ -480,10 +506,11 @@
       wait_until_quiet("after releasing the blocked set");
       if (leaves_of(set) == leaves)
         tb_error($sformatf("round %0d: the install of line %h evicted nothing", r, x));
+      check_dat_in_count($sformatf("round %0d", r));
       take_lines_back("after a round");
     end
     ack_watch = 1'b0;
-    $display("[tb] CompAcks of load fills checked: %0d, late %0d, longest %0d cycles after the last beat",
+    $display("[tb] CompAcks of load fills checked: %0d, late %0d, longest %0d cycles after the last beat was taken",
              acks_checked, acks_late, worst_ack);
     expect_at_least("rounds in which a load reused the txn of a fill held by its blocked set",
                     reached, rounds);
@@ -607,9 +634,10 @@
     $display("[tb] drained %0d cycles after the release", cycle - start);
     directed_checks++;
     wait_until_quiet("after the loop of waits");
+    check_dat_in_count("after the loop of waits");
     take_lines_back("after the loop of waits");
     ack_watch = 1'b0;
-    $display("[tb] CompAcks of load fills checked: %0d, late %0d, longest %0d cycles after the last beat",
+    $display("[tb] CompAcks of load fills checked: %0d, late %0d, longest %0d cycles after the last beat was taken",
              acks_checked, acks_late, worst_ack);
   endtask
 
