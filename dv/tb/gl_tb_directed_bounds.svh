@@ -717,6 +717,7 @@
       longint unsigned last_beat;
       longint unsigned stores_before;
       longint unsigned store_at;
+      longint unsigned load_at;
       int load_id;
       int txn;
       int unsigned leaves;
@@ -754,6 +755,14 @@
       load_start(line);
       wait_store_transferred(stores_before);
       store_at = u_store.last_transfer_cycle;
+
+      // the load's first request, since RETRY sends it again later
+      start = cycle;
+      while (!(ld_sent_cycle.exists(load_id) && ld_sent_cycle[load_id] > last_beat)) begin
+        @(posedge clk);
+        if (timed_out(start, 200, $sformatf("the load to line %h was never sent", line))) give_up();
+      end
+      load_at = ld_sent_cycle[load_id];
       while (cycle < last_beat + 150) @(posedge clk);
       directed_checks++;
       if (leaves_of(set) != leaves)
@@ -761,8 +770,9 @@
       if (store_at != last_beat + offset)
         tb_error($sformatf("offset %0d: the store transferred %0d cycles after the last beat",
                            offset, store_at - last_beat));
-      if (!ld_sent_cycle.exists(load_id) || ld_sent_cycle[load_id] < last_beat + offset)
-        tb_error($sformatf("offset %0d: the load to line %h was not sent on time", offset, line));
+      if (load_at != last_beat + offset)
+        tb_error($sformatf("offset %0d: the load to line %h was sent %0d cycles after the last beat",
+                           offset, line, load_at - last_beat));
       release_dirty();
       wait_until_quiet("after an error fill beside a blocked set");
 
@@ -771,8 +781,7 @@
       reg_checks++;
       store_kept = value[2] == 1'b0;
       $display("[tb] offset %0d: last error beat in cycle %0d, store %0d and load %0d cycles after it, ERR_STATUS %h, store %0s",
-               offset, last_beat, store_at - last_beat,
-               ld_sent_cycle.exists(load_id) ? ld_sent_cycle[load_id] - last_beat : -1, value,
+               offset, last_beat, store_at - last_beat, load_at - last_beat, value,
                store_kept ? "kept" : "dropped");
       if (value[1] != 1'b1) tb_error($sformatf("offset %0d: ERR_STATUS.FILL not set", offset));
       if (store_at >= last_beat + FillErrorBound) begin
@@ -782,8 +791,7 @@
                    "offset %0d: the store to line %h that transferred in cycle %0d, %0d cycles after the last beat of its error fill in cycle %0d, was dropped (ERR_STATUS %h)",
                    offset, line, store_at, store_at - last_beat, last_beat, value));
       end
-      if (ld_sent_cycle.exists(load_id) && ld_sent_cycle[load_id] >= last_beat + FillErrorBound)
-        loads_checked++;
+      if (load_at >= last_beat + FillErrorBound) loads_checked++;
       take_lines_back("after an error fill");
       reg_write(RegErrStatus, 64'hf);
       reg_write(RegErrAddr, 64'h8000_0000_0000_0000);
