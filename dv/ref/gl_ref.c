@@ -20,8 +20,8 @@ extern "C" {
 #define NUM_IDS 128
 #define MAX_KEYS 256
 #define MAX_OPEN 32
-// A Comp taken as a grant error has no beats to count from, and an atomic's ERROR has no stated
-// bound, so both may come for requests up to this long after the first flagged beat or grant.
+// A Comp taken as a grant error has no beats to count from, so loads and atomics may get ERROR
+// from it for requests up to this long after the grant.
 #define ERR_SLACK 32
 #define MAX_DROPPABLE 64
 
@@ -124,9 +124,12 @@ static long performed_stores;
 static long dropped_stores;
 static uint64_t performed_before;  // every store that transferred before this cycle is performed
 
-// A store that transfers this many cycles or more after the last beat of an error fill of its
-// line is performed, and a load whose request transfers that late gets no ERROR from the fill.
+// A store that transfers fill_error_bound cycles or more after the last beat of an error fill of
+// its line is performed, and a load whose request transfers that late gets no ERROR from the
+// fill. An atomic whose request transfers fill_error_lead cycles before that beat, or later, gets
+// no ERROR from it.
 static uint64_t fill_error_bound;
+static uint64_t fill_error_lead;
 
 static void fail(uint64_t cycle, const char *fmt, ...) __attribute__((format(printf, 2, 3)));
 
@@ -188,10 +191,14 @@ void gl_ref_init(int agents, int verbosity) {
   errors = 0;
   performed_before = 0;
   fill_error_bound = 0;
+  fill_error_lead = 0;
   atomics_init();
 }
 
-void gl_ref_fill_error_bound(int cycles) { fill_error_bound = (uint64_t)cycles; }
+void gl_ref_fill_error_bound(int cycles, int atomic_lead) {
+  fill_error_bound = (uint64_t)cycles;
+  fill_error_lead = (uint64_t)atomic_lead;
+}
 
 // a new value of the line in its coherence order
 void gl_ref_version(int64_t line, const svBitVecVal *data, int64_t cycle) {
@@ -1144,9 +1151,17 @@ static uint64_t widen(uint64_t old, int width) {
   return width == 8 ? old : (uint64_t)(int64_t)(int32_t)(uint32_t)old;
 }
 
-static int error_fill_between(line_t *entry, uint64_t from, uint64_t to) {
-  for (int i = 0; i < entry->num_err_fill && i < MAX_ERRFILLS; i++)
-    if (entry->err_fill[i] + ERR_SLACK >= from && entry->err_fill[i] <= to) return 1;
+// An error fill by cycle `to` that may answer an atomic requested at `from`. When one came too
+// late after the request, *late_beat gives its last beat.
+static int error_fill_between(line_t *entry, uint64_t from, uint64_t to, uint64_t *late_beat) {
+  *late_beat = NOT_YET;
+  for (int i = 0; i < entry->num_err_fill && i < MAX_ERRFILLS; i++) {
+    uint64_t last = entry->err_last[i];
+    if (entry->err_fill[i] > to) continue;
+    if (last == NOT_YET ? entry->err_fill[i] + ERR_SLACK >= from : from + fill_error_lead < last)
+      return 1;
+    if (last != NOT_YET) *late_beat = last;
+  }
   return 0;
 }
 
@@ -1253,7 +1268,16 @@ int gl_ref_amo_response(int id, int status, int64_t data, int64_t cycle) {
     return bad;
   }
   if (status == LD_ERROR) {
-    if (a->op >= AMO_CBO_CLEAN || a->op == AMO_SC || !error_fill_between(entry, a->req, now)) {
+    uint64_t late_beat;
+    int filled = error_fill_between(entry, a->req, now, &late_beat);
+    if (a->op < AMO_CBO_CLEAN && a->op != AMO_SC && !filled && late_beat != NOT_YET) {
+      fail(cycle,
+           "atomic id %d op %d to line %llx answered ERROR, but its request transferred at cycle "
+           "%llu and the last beat of the line's error fill came at cycle %llu (lead %llu)",
+           a->id, a->op, (unsigned long long)a->line, (unsigned long long)a->req,
+           (unsigned long long)late_beat, (unsigned long long)fill_error_lead);
+      bad = 1;
+    } else if (a->op >= AMO_CBO_CLEAN || a->op == AMO_SC || !filled) {
       fail(cycle, "atomic id %d op %d to line %llx answered ERROR with no error fill for it",
            a->id, a->op, (unsigned long long)a->line);
       bad = 1;

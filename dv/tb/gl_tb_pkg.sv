@@ -7,9 +7,12 @@ package gl_tb_pkg;
   localparam int unsigned MaxAgents = MaxPeers + 1;  // agent 0 is the cache under test
   localparam int unsigned LqSize = 64;
   localparam int unsigned LrHoldMax = 12;  // CONTROL.LR_HOLD limit and reset value
-  // A store that transfers this many cycles or more after the last beat of an error fill of its
-  // line is performed, and a load whose request transfers that late gets no ERROR from the fill.
+  // A store that transfers FillErrorBound cycles or more after the last beat of an error fill of
+  // its line is performed, and a load whose request transfers that late gets no ERROR from the
+  // fill. An atomic whose request transfers FillErrorAtomicLead cycles before that beat, or later,
+  // gets no ERROR from it.
   localparam int unsigned FillErrorBound = 3;
+  localparam int unsigned FillErrorAtomicLead = 2;
 
   typedef logic [LineBits-1:0] line_data_t;
 
@@ -112,7 +115,10 @@ package gl_tb_pkg;
     input longint line,
     input longint cycle
   );
-  import "DPI-C" function void gl_ref_fill_error_bound(input int cycles);
+  import "DPI-C" function void gl_ref_fill_error_bound(
+    input int cycles,
+    input int atomic_lead
+  );
   import "DPI-C" function void gl_ref_st_drop_line(
     input longint line,
     input longint cycle

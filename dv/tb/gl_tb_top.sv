@@ -894,7 +894,7 @@ module gl_tb_top
     starve_notices = $test$plusargs("starve_notices");
     void'($urandom(int'(seed)));
     gl_ref_init(MaxAgents, int'(verbosity));
-    gl_ref_fill_error_bound(int'(FillErrorBound));
+    gl_ref_fill_error_bound(int'(FillErrorBound), int'(FillErrorAtomicLead));
 
     // reset is asserted at time zero, and the models set themselves up before the first edge
     rst_n = 1'b0;

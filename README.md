@@ -768,7 +768,7 @@ Cover points that no test reaches yet are listed with their reasons in
 | Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
 | A kill reaches `ld_rsp_valid_o` through logic | The specification lets a kill remove a response in its own cycle, so this output is not purely registered. The SDC gives that path its own budget. |
 | The home model's final sweep handles at most 64 lines held by the cache | It snoops every held line at once and runs out of snoop ids above that, so random tests keep their line pools small. |
-| The reference model does not know which stores a fill error dropped | A fill error may drop any leading run of the line's live stores that transferred less than the bound of the chapter "Interface", section "Committed stores" (`FillErrorBound` in `dv/tb/gl_tb_pkg.sv`), after the fill's last beat, because the store buffer's entry bounds do not show at the ports. A store from that bound on must be performed, and a load sent from then on must not get ERROR from the fill. |
+| The reference model does not know which stores a fill error dropped | A fill error may drop any leading run of the line's live stores that transferred less than the bound of the chapter "Interface", section "Committed stores" (`FillErrorBound` in `dv/tb/gl_tb_pkg.sv`), after the fill's last beat, because the store buffer's entry bounds do not show at the ports. A store from that bound on must be performed, and loads and atomics sent within that section's bounds must not get ERROR from the fill. |
 | Coverage counts a line once per source position | A line or branch is hit if any instance in either build hit it, so a line reached only in one build counts as covered in both. |
 | A notice mark meeting a kill is tested in the MSHR testbench only | Design review rows R42 and R45 (a mark in the cycle after a kill, and the second mark after the last covered answer is killed) are reached by `mshr_kill_*` and `mshr_notice_*`. The top-level kill tests run without snoops, so no eviction notice meets a kill there. |
 | No test checks whether a killed load sends a read | A load killed in the cycle of its miss may now allocate an MSHR and send a read (interface chapter, section "Kill"). The reference model accepts the read and install either way, and no test counts such reads. |
