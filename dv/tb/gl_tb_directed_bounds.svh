@@ -519,8 +519,8 @@
   // COMPACKS, INSTALLS AND WRITEBACKS IN A LOOP
   // Lines H held in S, each in a set of its own, whose other ways hold clean lines. Set S is
   // blocked by upgrades and owed data, and the fills of X lines wait there after their CompAcks.
-  // Stores to the H lines then send Upgrades on the txns of the X lines, which the home answers
-  // at once. Loads push each H out of its set, and the home parks its WriteBack until its
+  // Stores to the H lines then send Upgrades on the txns of the X lines. The home answers them
+  // together once all four are in, so that each holds an MSHR of its own. Loads push each H out of its set, and the home parks its WriteBack until its
   // CompAck. Once the home answers what it held for set S, the X installs need victim buffer
   // entries. The cache must then drain.
   localparam int unsigned LoopLines = 4;
@@ -576,21 +576,32 @@
       if (!acked) tb_error($sformatf("no CompAck for line %h", xs[i]));
     end
 
-    // Upgrades of the H lines, answered at once
+    // Upgrades of the H lines
     start = cycle;
+    u_home.hold_comp = 1'b1;
     foreach (held[h]) store_now(held[h], 3'(h), 8'hff);
     foreach (held[h]) begin
       int txn;
       wait_read_sent(held[h], start, txn);
-      wait_fill_done(held[h], start);
       h_txns.push_back(txn);
       if (line_read_op[held[h]] != ReqUpgrade)
         tb_error($sformatf("store to line %h in S sent op %0d, not an Upgrade", held[h],
                            int'(line_read_op[held[h]])));
-      foreach (x_txns[i]) if (x_txns[i] == txn) reused++;
+    end
+    while (u_home.comp_held.size() < LoopLines) begin
+      @(posedge clk);
+      if (timed_out(start, 2000, "the Upgrades of the held lines were not all granted")) give_up();
+    end
+    u_home.hold_comp = 1'b0;
+    foreach (held[h]) wait_fill_done(held[h], start);
+    foreach (x_txns[i]) begin
+      bit found = 1'b0;
+      foreach (h_txns[h]) if (h_txns[h] == x_txns[i]) found = 1'b1;
+      if (found) reused++;
     end
     $display("[tb] X lines on txns %p, Upgrades of the held lines on txns %p", x_txns, h_txns);
-    expect_at_least("Upgrades of held lines on the txn of a waiting X fill", reused, LoopLines);
+    expect_at_least("txns of waiting X fills that an Upgrade of a held line took", reused,
+                    LoopLines);
     repeat (32) @(posedge clk);
 
     // each H line pushed out of its set
