@@ -420,8 +420,7 @@ failure.
        after the last beat, inside the bound of the interface chapter (a
        store that transfers 3 or more cycles after the last beat is not
        dropped by that CompData). The reference model accepts drops of
-       stores up to 16 cycles after the last error beat, which is looser than
-       that bound.
+       stores only within that bound.
      - ``st_buf_wait_error``, whose testbench now sends error wakes for
        lines with a store presented, requires a store that merges in the
        cycle of its entry's error wake and counts it lost in its model, and

@@ -20,11 +20,9 @@ extern "C" {
 #define NUM_IDS 128
 #define MAX_KEYS 256
 #define MAX_OPEN 32
-// A load may merge into an MSHR whose error beats are already in the cache's receive buffer.
+// A Comp taken as a grant error has no beats to count from, so loads and atomics may get ERROR
+// from it for requests up to this long after the grant.
 #define ERR_SLACK 32
-// A store may merge into the entry that a fill error drops until a few cycles after the last
-// error beat.
-#define DROP_SLACK 16
 #define MAX_DROPPABLE 64
 
 // LINE STATES, as gl_moesi_e
@@ -78,6 +76,7 @@ typedef struct {
   version_t versions[MAX_VERSIONS];
   int state[MAX_AGENTS];
   uint64_t err_fill[MAX_ERRFILLS];
+  uint64_t err_last[MAX_ERRFILLS];  // last beat of each error fill, NOT_YET for a Comp
   int num_err_fill;
   store_t *stores;
   int num_stores;
@@ -124,6 +123,13 @@ static long checked_stores;
 static long performed_stores;
 static long dropped_stores;
 static uint64_t performed_before;  // every store that transferred before this cycle is performed
+
+// A store that transfers fill_error_bound cycles or more after the last beat of an error fill of
+// its line is performed, and a load whose request transfers that late gets no ERROR from the
+// fill. An atomic whose request transfers fill_error_lead cycles before that beat, or later, gets
+// no ERROR from it.
+static uint64_t fill_error_bound;
+static uint64_t fill_error_lead;
 
 static void fail(uint64_t cycle, const char *fmt, ...) __attribute__((format(printf, 2, 3)));
 
@@ -184,7 +190,14 @@ void gl_ref_init(int agents, int verbosity) {
   memset(opens, 0, sizeof(opens));
   errors = 0;
   performed_before = 0;
+  fill_error_bound = 0;
+  fill_error_lead = 0;
   atomics_init();
+}
+
+void gl_ref_fill_error_bound(int cycles, int atomic_lead) {
+  fill_error_bound = (uint64_t)cycles;
+  fill_error_lead = (uint64_t)atomic_lead;
 }
 
 // a new value of the line in its coherence order
@@ -238,6 +251,7 @@ void gl_ref_state(int agent, int64_t line, int state, int64_t cycle) {
 void gl_ref_error_fill(int64_t line, int64_t cycle) {
   line_t *entry = find_line((uint64_t)line, 1);
   entry->err_fill[entry->num_err_fill % MAX_ERRFILLS] = (uint64_t)cycle;
+  entry->err_last[entry->num_err_fill % MAX_ERRFILLS] = NOT_YET;
   entry->num_err_fill++;
 }
 
@@ -388,9 +402,9 @@ static void advance_live(line_t *entry) {
 
 // FILL ERRORS
 // A CompData with the error flag drops the store buffer entry that waits on it, which holds the
-// oldest live stores of its line, and stores merge into it until the drop. Entry bounds do not
-// show at the ports, so any prefix of the line's live stores that transferred before drop_until
-// may be gone. Later data, a clean departure, an atomic, a CBO or a flush-all tells how many,
+// oldest live stores of its line, and stores merge into it until the drop, which comes less than
+// fill_error_bound cycles after the last beat. Entry bounds do not show at the ports, so any
+// prefix of the line's live stores that transferred before drop_until may be gone. Later data, a clean departure, an atomic, a CBO or a flush-all tells how many,
 // and until then a load may see them or not.
 static int droppable(line_t *entry, int *index) {
   int count = 0;
@@ -685,11 +699,15 @@ static void drop_stores(line_t *entry, uint64_t before) {
   advance_live(entry);
 }
 
-// a beat of a fill error for the line, which may drop the stores waiting on it
+// A beat of an error fill for the line, from its first flagged beat on. The fill may drop the
+// stores waiting on it, and each beat moves the end of its window.
 void gl_ref_st_drop_line(int64_t line, int64_t cycle) {
   line_t *entry = find_line((uint64_t)line, 1);
-  uint64_t until = (uint64_t)cycle + DROP_SLACK;
+  uint64_t until = (uint64_t)cycle + fill_error_bound;
+  int last = (entry->num_err_fill - 1) % MAX_ERRFILLS;
   if (until > entry->drop_until) entry->drop_until = until;
+  if (entry->num_err_fill > 0 && entry->err_fill[last] <= (uint64_t)cycle)
+    entry->err_last[last] = (uint64_t)cycle;
 }
 
 // reset of the cache: every store not yet seen in data is lost
@@ -855,8 +873,22 @@ int gl_ref_ld_rsp(int port, int id, int status, int64_t value, int64_t cycle) {
   entry = find_line(load->line, 0);
   if (status == LD_ERROR) {
     int ok = 0;
-    for (int i = 0; entry && i < entry->num_err_fill && i < MAX_ERRFILLS; i++)
-      if (entry->err_fill[i] + ERR_SLACK >= load->issue && entry->err_fill[i] <= now) ok = 1;
+    uint64_t late_beat = NOT_YET;
+    for (int i = 0; entry && i < entry->num_err_fill && i < MAX_ERRFILLS; i++) {
+      uint64_t last = entry->err_last[i];
+      uint64_t until = last == NOT_YET ? entry->err_fill[i] + ERR_SLACK + 1 : last + fill_error_bound;
+      if (entry->err_fill[i] > now) continue;
+      if (load->issue < until) ok = 1;
+      else if (last != NOT_YET) late_beat = last;
+    }
+    if (!ok && late_beat != NOT_YET) {
+      fail(cycle,
+           "load id %d to line %llx got ERROR, but its request transferred at cycle %llu, %llu "
+           "cycles after the last beat of the line's error fill (bound %llu)",
+           id, (unsigned long long)load->line, (unsigned long long)load->issue,
+           (unsigned long long)(load->issue - late_beat), (unsigned long long)fill_error_bound);
+      return 1;
+    }
     if (!ok) {
       fail(cycle, "load id %d to line %llx got ERROR without an error fill in its lifetime", id,
            (unsigned long long)load->line);
@@ -1119,9 +1151,17 @@ static uint64_t widen(uint64_t old, int width) {
   return width == 8 ? old : (uint64_t)(int64_t)(int32_t)(uint32_t)old;
 }
 
-static int error_fill_between(line_t *entry, uint64_t from, uint64_t to) {
-  for (int i = 0; i < entry->num_err_fill && i < MAX_ERRFILLS; i++)
-    if (entry->err_fill[i] + ERR_SLACK >= from && entry->err_fill[i] <= to) return 1;
+// An error fill by cycle `to` that may answer an atomic requested at `from`. When one came too
+// late after the request, *late_beat gives its last beat.
+static int error_fill_between(line_t *entry, uint64_t from, uint64_t to, uint64_t *late_beat) {
+  *late_beat = NOT_YET;
+  for (int i = 0; i < entry->num_err_fill && i < MAX_ERRFILLS; i++) {
+    uint64_t last = entry->err_last[i];
+    if (entry->err_fill[i] > to) continue;
+    if (last == NOT_YET ? entry->err_fill[i] + ERR_SLACK >= from : from + fill_error_lead < last)
+      return 1;
+    if (last != NOT_YET) *late_beat = last;
+  }
   return 0;
 }
 
@@ -1228,7 +1268,16 @@ int gl_ref_amo_response(int id, int status, int64_t data, int64_t cycle) {
     return bad;
   }
   if (status == LD_ERROR) {
-    if (a->op >= AMO_CBO_CLEAN || a->op == AMO_SC || !error_fill_between(entry, a->req, now)) {
+    uint64_t late_beat;
+    int filled = error_fill_between(entry, a->req, now, &late_beat);
+    if (a->op < AMO_CBO_CLEAN && a->op != AMO_SC && !filled && late_beat != NOT_YET) {
+      fail(cycle,
+           "atomic id %d op %d to line %llx answered ERROR, but its request transferred at cycle "
+           "%llu and the last beat of the line's error fill came at cycle %llu (lead %llu)",
+           a->id, a->op, (unsigned long long)a->line, (unsigned long long)a->req,
+           (unsigned long long)late_beat, (unsigned long long)fill_error_lead);
+      bad = 1;
+    } else if (a->op >= AMO_CBO_CLEAN || a->op == AMO_SC || !filled) {
       fail(cycle, "atomic id %d op %d to line %llx answered ERROR with no error fill for it",
            a->id, a->op, (unsigned long long)a->line);
       bad = 1;

@@ -894,6 +894,7 @@ module gl_tb_top
     starve_notices = $test$plusargs("starve_notices");
     void'($urandom(int'(seed)));
     gl_ref_init(MaxAgents, int'(verbosity));
+    gl_ref_fill_error_bound(int'(FillErrorBound), int'(FillErrorAtomicLead));
 
     // reset is asserted at time zero, and the models set themselves up before the first edge
     rst_n = 1'b0;
@@ -1035,6 +1036,7 @@ module gl_tb_top
       else if (amo_test(test)) run_directed_amo();
       else if (kills_test(test)) run_directed_kills();
       else if (fabric_test(test)) run_directed_fabric();
+      else if (bounds_test(test)) run_directed_bounds();
       else run_directed();
     end
 
@@ -1092,5 +1094,6 @@ module gl_tb_top
   `include "gl_tb_directed_races.svh"
   `include "gl_tb_directed_kills.svh"
   `include "gl_tb_directed_fabric.svh"
+  `include "gl_tb_directed_bounds.svh"
 
 endmodule
