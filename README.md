@@ -169,9 +169,8 @@ rumur for `make model` and Icarus Verilog 13 for `make netlist-reset`.
 
 Each figure is printed by the named test of `make test` (fixed seeds, both
 builds). The targets are the requirements' figures, or the bound of the
-chapter named beside them. We took every figure again after the kill was
-registered in the MSHRs, with `make test COVERAGE=0 TESTS='^top_'`, and none
-of them changed.
+chapter named beside them. We took every figure on the final RTL with
+`make test COVERAGE=0 TESTS='^top_'` (revision 54a8475, 226 tests passed).
 
 | use case | figure | large | small | target (large / small) | test |
 |---|---|---|---|---|---|
@@ -179,10 +178,11 @@ of them changed.
 | 1 | marked-graph bound | 16/43 = 0.372 | 8/43 = 0.186 | | `top_*_stream` |
 | 2, hits at full width | loads per cycle | 1.821 | 0.999 | 1.7 / 0.95 | `top_*_hits` |
 | 3, a missing snoop every 4 cycles | loads per cycle | 1.804 (1.810 alone) | 0.999 (0.999 alone) | within 5% | `top_*_hits_snoops` |
-| 3, snoop answer with REQ and DAT held | longest, cycles | 12 | 11 | 32 | `top_*_snoop_bound` |
-| 3, the same with dirty snoops | longest, cycles | 22 | 23 | 32 | `top_*_dirty_snoop_bound` |
-| 3, any snoop in any top-level test | longest, cycles | 23 | 23 | 32 | `top_large_same_set_stores`, `top_small_dirty_snoop_bound` and `top_small_victim_txn_reuse_s706` |
-| owed snoop data, peers reading 96 dirty lines one a cycle with DAT out open | longest wait, cycles | 13 | 13 | 223 / 173 (state pipe chapter, section "Owed data") | `top_*_owed_data_bound` |
+| 3, snoop answer with REQ and DAT held | longest, cycles | 14 | 11 | 32 | `top_*_snoop_bound` |
+| 3, the same with dirty snoops | longest, cycles | 19 | 22 | 32 | `top_*_dirty_snoop_bound` |
+| 3, 16 lines in M snooped every 4 cycles, up to 13 of them owing data, REQ and DAT out held, notices stopped | longest, cycles | 5 | 5 | 32 | `top_*_owed_lines_snoop_bound` |
+| 3, any snoop in any top-level test | longest, cycles | 23 | 22 | 32 | `top_large_same_set_stores`, and `top_small_dirty_snoop_bound`, `top_small_owed_data_bound` and `top_small_same_set_stores` |
+| owed snoop data, peers reading 96 dirty lines one a cycle with DAT out open | longest wait, cycles | 13 | 13 | 1,567 / 1,237 (state pipe chapter, section "Owed data") | `top_*_owed_data_bound` |
 | a locked store, AMO and LR window with both pipes hitting its bank, REQ and DAT held | longest snoop wait for the lock / answer behind the window, cycles | 4 and 4 / 18 | 4 and 4 / 18 | 6 and 6 / 25 (state pipe chapter, section "Line locks") | `top_*_lock_bank_saturation` |
 | a store, AMO, LR or SC under peer ReadUniques every few cycles | ReadUnique or Upgrade sent per operation, at most | 1 | 1 | 1 (state pipe chapter, section "Install grant") | `top_*_progress_contend`, `top_*_lr_sc_contend` |
 | LRs back to back on one line with snoops to it | longest snoop answer, cycles | 14 | 14 | 32 | `top_*_lr_chain_snoops` |
@@ -548,9 +548,9 @@ the image, so its time is the sum of both calls.
 
 ## Verification
 
-- `make test` runs 355 tests: the common cells (6), the fabric port (23), the
-  MSHRs (24), the state pipe (68), the store buffer (25), simulations of the
-  formal harnesses (12) and the top level (197, both builds, two of them
+- `make test` runs 400 tests: the common cells (6), the fabric port (23), the
+  MSHRs (30), the state pipe (78), the store buffer (25), simulations of the
+  formal harnesses (12) and the top level (226, both builds, four of them
   added for coverage). The top-level testbench has a core model with a
   load queue, RETRY re-issue, kills, a TLB, a committed-store driver and an
   atomic driver, a home model with its directory and memory that follows the
@@ -562,7 +562,22 @@ the image, so its time is the sum of both calls.
   result, single writer or many readers at every change of state, and that no
   read, target, store, writeback or message is lost or duplicated. It was
   written from the specification, without the RTL, as were the unit
-  testbenches of the state pipe and the store buffer.
+  testbenches of the state pipe and the store buffer. The exceptions are the
+  state pipe tests of faulty victim buffer flits, owed lines and dropped
+  snoops (`coh_wb_*`, `coh_many_owed_lines`, `coh_owing_snoop_dropped`),
+  which the designers of those mends wrote beside the RTL, with expected
+  values from the protocol chapter.
+- The directed tests `top_*_ack_reuse_*`, `top_large_ack_install_loop`,
+  `top_*_amo_waits_for_stores`, `top_*_store_after_error_fill`,
+  `top_*_owed_lines_snoop_bound`, `top_*_wbgo_*`, `top_*_wbstale_*`,
+  `top_*_compdata_upgrade_wait` and `top_*_snoop_owing_line` drive, from the
+  ports, the CompAck order on a reused txn, a blocked set that once stopped
+  the cache for good, atomics behind a pending store, stores and loads after
+  a failed fill, snoops on many owed lines, and flits that the protocol makes
+  errors. Each counts that it reached its case, and each failed on the RTL
+  before the mends. The reference model holds stores, loads and atomics to
+  the fill error bounds of the interface chapter, section "Committed
+  stores".
 - Use case 4 (`top_*_amo_random_*`) mixes loads, stores, every atomic and CBO
   and a flush-all every 80 to 150 atomics, with three peers contending for
   twenty lines. `top_*_amo_reset_s85` runs the same traffic with a flush-all
