@@ -153,14 +153,12 @@ synthesis, `make pnr` the layout of single units, and `make netlist-test`
 and `make netlist-reset` the simulations of either build's netlist
 (below). These need `FLOW_HOME`.
 
-In the last `.ci/run` of this release on a clean clone of revision 600d364,
-with an empty HOME (8 cores, beside a layout and a netlist simulation, at a
-load of 7 to 11), lint took 53 s, test 1,026 s with its image builds, elab
-25 s, coverage 10 s, formal 80 s and mutants 1,084 s, and `make ci` 2,278 s,
-about 38 minutes in all. On a quieter machine, an earlier revision with 12
-fewer tests took 1,445 s. Before the start-up code of the top-level images
-was compiled without optimization, one image build alone took over 15
-minutes.
+In the last `.ci/run` on a clean clone of revision 54a8475, with an empty
+HOME (8 cores, beside a layout and a top-level test run), lint took 25 s,
+test 706 s with its image builds, elab 14 s, coverage 7 s, formal 48 s and
+mutants 629 s, and `make ci` 1,429 s, about 24 minutes in all. Before the
+start-up code of the top-level images was compiled without optimization,
+one image build alone took over 15 minutes.
 
 Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc,
 rumur for `make model` and Icarus Verilog 13 for `make netlist-reset`.
@@ -651,17 +649,23 @@ the image, so its time is the sum of both calls.
   of CPU time plain and 10.4 to 10.8 s with counters, so a test runs about
   1.6 to 1.7 times as long. This is still less than running every test twice.
 
-- The figures below are from `make coverage` in the last `.ci/run` of this
-  release on a clean clone, over every test of the lists except the known
-  failures and the proof harness simulations. `make coverage` prints the
-  figures of each file. That run was on revision 600d364, with the
-  registered kill and its tests.
+- The figures below are from `make coverage` in the last `.ci/run` on a
+  clean clone, over every test of the lists except the known failures and
+  the proof harness simulations. `make coverage` prints the figures of each
+  file. That run was on revision 54a8475, with the mends and their tests.
 
   | figure | hit | counted | share | target |
   |---|---|---|---|---|
-  | lines | 1,565 | 1,568 | 99.8% | 90% |
-  | branches | 865 | 872 | 99.2% | 90% |
+  | lines | 1,571 | 1,573 | 99.9% | 90% |
+  | branches | 885 | 890 | 99.4% | 90% |
   | cover points | 79 | 82 | | all, or listed with a reason |
+
+- After the mends changed the random streams, no test hit
+  `c_clean_pin_o_invalid` (SnpInvalid on a line pinned by a WriteClean in
+  O). `top_*_clean_pin_o_invalid` in `dv/cover/tests.list` now reaches it
+  with a home that keeps every rule: the home takes a peer's Upgrade before
+  the WriteClean, so the SnpInvalid meets the pinned line, and then answers
+  the WriteClean with WbStale.
 
 - The cover points are cover properties, and one covergroup for the sticky
   error causes, bound into `gl_coh_decide` and `gl_l1d` from `dv/cover`. They
@@ -698,9 +702,10 @@ the image, so its time is the sum of both calls.
   walker and its mutant from any reset, which the mutant run calls for that
   row. m25, m27 and m30 survived the test first named in their rows and name
   the test that kills them.
-- These are the figures of the last `.ci/run` (revision 600d364), which
+- These are the figures of the last `.ci/run` (revision 54a8475), which
   prints "27 killed, 1 proved equivalent, 2 waived" and fails above two
-  waived rows.
+  waived rows. The mends changed lines near some rows, and every row's old
+  text is still in its file.
 
 ## Throughput analysis
 
