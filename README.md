@@ -378,13 +378,17 @@ have not changed since 2454e7a.
 | `gl_ld_pipe` | small | 2454e7a | 7,328 | 47.9 x 47.9 | 0 | 0 | +350.9 / +630.3 | +47.9 / +35.1 | +1633.1 / +1738.3 | +38.4 / +28.9 | 61.3 | 1,515 | passes |
 | `gl_data_arr` | small | 2454e7a | 12,807 | 175.9 x 175.9 | 0 | 0 | +293.8 / +690.2 | +81.5 / +11.8 | +1578.3 / +1707.0 | +66.6 / +30.2 | 115.5 | 1,979 | passes |
 | `gl_amo` | small | 499c5ea | 4,744 | 40.6 x 40.6 | 0 | 0 | +616.7 / +848.3 | +52.6 / +38.4 | +1494.9 / +1677.6 | +33.8 / +31.7 | 66.7 | 973 | passes |
+| `gl_fab` | small | 1b48a8f | 17,099 | 78.5 x 78.5 | 0 | 0 | +477.8 / +776.6 | +26.9 / +23.7 | +1453.5 / +1648.6 | +21.0 / +21.9 | 91.7 | 1,665 | passes |
 
 `gl_amo` ran with two cores, beside the `gl_st_buf` layout and both builds'
-synthesis.
+synthesis, and `gl_fab` with three, beside a CI run. Both revisions hold the
+final RTL.
 
 The worst hold slack from a data input at BC, on which the margin between
 units is built (section "Synthesis and layout"), is +35.1 ps in
-`gl_ld_pipe`, +11.8 ps in `gl_data_arr` and +40.1 ps in `gl_amo`.
+`gl_ld_pipe`, +11.8 ps in `gl_data_arr`, +40.1 ps in `gl_amo` and +23.7 ps
+in `gl_fab`. The fabric port's neighbours, `gl_mshr` and `gl_coh`, have no
+layout, so no margin is worked out for its boundaries.
 
 These units were not laid out on the final RTL, or did not finish:
 
@@ -396,10 +400,8 @@ These units were not laid out on the final RTL, or did not finish:
   taken. Its last finished layout (revision a7ac6c5, same RTL, port delays
   from the first register by name) passed with +11.6 ps of setup at WC and
   +27.6 ps of hold at BC.
-- `gl_fab`, `gl_coh` and `gl_mshr` small changed with the final RTL and were
-  not laid out again for lack of time. `gl_fab` small last passed on dd8eb05
-  under the earlier port delays and without the recovery and removal
-  checks. `gl_coh` and `gl_mshr` small have no finished layout.
+- `gl_coh` and `gl_mshr` small changed with the final RTL and were not laid
+  out for lack of time. Neither has a finished layout.
 - The large `gl_ld_pipe` and `gl_data_arr` were not started for lack of
   time.
 
@@ -795,7 +797,7 @@ Cover points that no test reaches yet are listed with their reasons in
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit (268 s at a load of 12 to 14), and these parts would not fit. Neither copy has a line that meets both snoop kinds (an O line that a SnpUnique invalidates, or an Upgrade from O that it converts) or a SnpUnique while a load miss is open beside another read or fill. Only `make model-state-pipe-full` checks those. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
-| `make pnr` has not passed on the final RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr` and `gl_amo` small pass with the current constraints (the first two on RTL that is unchanged in the final revision). `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was still in detailed routing when these figures were taken. `gl_fab`, `gl_coh` and `gl_mshr` small, whose RTL changed, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
+| `make pnr` has not passed on the final RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints (the first two on RTL that is unchanged in the final revision). `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was still in detailed routing when these figures were taken, and its last finished layout (a7ac6c5, same RTL, the earlier port reference) passed. `gl_coh` and `gl_mshr` small, whose RTL changed, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
 | The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 5 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |

@@ -12,6 +12,7 @@ extracted parasitics. Time is the flow's wall clock, without the report.
 | `gl_tag_arr` | small | 2454e7a | | 182.7 x 182.7 | | | | | | | | 3,529 | no report |
 | `gl_amo` | small | 499c5ea | 4,744 | 40.6 x 40.6 | 0 | 0 | +616.7 / +848.3 | +52.6 / +38.4 | +1494.9 / +1677.6 | +33.8 / +31.7 | 66.7 | 973 | passes |
 | `gl_st_buf` | small | 1a6db7d | | | | | | | | | | | not finished |
+| `gl_fab` | small | 1b48a8f | 17,099 | 78.5 x 78.5 | 0 | 0 | +477.8 / +776.6 | +26.9 / +23.7 | +1453.5 / +1648.6 | +21.0 / +21.9 | 91.7 | 1,665 | passes |
 
 Notes
 - `gl_ld_pipe` small: the pin chosen after clock tree synthesis was 2.8 ps
@@ -32,3 +33,5 @@ Notes
 - `gl_st_buf` small: still in detailed routing (its second optimization
   iteration, 13.8 GB, 11,565 violations after the first) when the figures
   were taken for the README, and stopped there.
+- `gl_fab` small: three cores, beside a CI run and a top-level test run. Its
+  RTL is that of the final revision ddbdd0c.
