@@ -416,44 +416,42 @@ module gl_mshr_entry
     beat_count_o = beat_list.count;
   end
 
-  // FAILING READ WAKES
-  // The stores of a read marked failing before its first beat are listed here. Merges of
-  // this cycle are added by the parent.
-  function automatic logic [NumSt-1:0] stores_of(gl_tgt_t [NumTgt-1:0] tgt, logic [CntW-1:0] count);
-    logic [NumSt-1:0] stores;
-    stores = '0;
+  // TARGET WAKES
+  typedef struct packed {
+    logic [NumSt-1:0] st;
+    logic             amo;
+  } wake_t;
+
+  // the store buffer entries and the atomic among a list's targets
+  function automatic wake_t wakes_of(gl_tgt_t [NumTgt-1:0] tgt, logic [CntW-1:0] count);
+    wake_t wake;
+    wake = '0;
     for (int unsigned t = 0; t < NumTgt; t++) begin
-      if (t < 32'(count) && tgt[t].kind == TgtStore && 32'(tgt[t].id) < NumSt)
-        stores[tgt[t].id[StIdxW-1:0]] = 1'b1;
-    end
-    return stores;
-  endfunction
-
-  assign fail_st_o = fail_i && !has_fb_q[fail_index_i] ? stores_of(
-      miss_q[fail_index_i].list.tgt, miss_q[fail_index_i].list.count
-  ) : '0;
-
-  // UPGRADE WAKES
-  // Stores and the atomic on an upgrade wake once M is written.
-  logic                 done_installing;
-  gl_tgt_t [NumTgt-1:0] done_tgt;
-  logic    [  CntW-1:0] done_count;
-
-  always_comb begin
-    done_installing = state_q[inst_done_index_i] == MsInst;
-    done_tgt        = miss_q[inst_done_index_i].list.tgt;
-    done_count      = miss_q[inst_done_index_i].list.count;
-    st_wake_o       = '0;
-    amo_wake_o      = 1'b0;
-    if (inst_done_i && done_installing && !inst_done_taken_i) begin
-      for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (t < 32'(done_count)) begin
-          if (done_tgt[t].kind == TgtStore && 32'(done_tgt[t].id) < NumSt)
-            st_wake_o[done_tgt[t].id[StIdxW-1:0]] = 1'b1;
-          if (done_tgt[t].kind == TgtAmo) amo_wake_o = 1'b1;
-        end
+      if (t < 32'(count)) begin
+        if (tgt[t].kind == TgtStore && 32'(tgt[t].id) < NumSt)
+          wake.st[tgt[t].id[StIdxW-1:0]] = 1'b1;
+        if (tgt[t].kind == TgtAmo) wake.amo = 1'b1;
       end
     end
+    return wake;
+  endfunction
+
+  // The stores of a read marked failing before its first beat are listed here. Merges of
+  // this cycle are added by the parent.
+  assign fail_st_o = fail_i && !has_fb_q[fail_index_i] ? wakes_of(
+      miss_q[fail_index_i].list.tgt, miss_q[fail_index_i].list.count
+  ).st : '0;
+
+  // Stores and the atomic on an upgrade wake once M is written.
+  logic  done_wakes;
+  wake_t done_wake;
+
+  always_comb begin
+    done_wakes = inst_done_i && state_q[inst_done_index_i] == MsInst && !inst_done_taken_i;
+    done_wake = done_wakes ?
+        wakes_of(miss_q[inst_done_index_i].list.tgt, miss_q[inst_done_index_i].list.count) : '0;
+    st_wake_o = done_wake.st;
+    amo_wake_o = done_wake.amo;
   end
 
   // REGISTERS
