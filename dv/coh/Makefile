@@ -25,7 +25,7 @@ BIN     := $(IMAGE)/Vgl_coh_tb
 build: $(BIN)
 
 $(BIN): $(RTL) $(TB) gl_coh_tests.svh gl_coh_tests_races.svh gl_coh_tests_owed.svh \
-	  gl_coh_tests_wb.svh gl_coh_tb_amo.svh Makefile
+	  gl_coh_tests_wb.svh gl_coh_tests_ids.svh gl_coh_tb_amo.svh Makefile
 	mkdir -p $(IMAGE)
 	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 $(COVER_FLAGS) \
 	  --x-assign unique --x-initial unique $(DEFS) -I$(CURDIR) \

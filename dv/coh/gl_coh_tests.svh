@@ -1552,6 +1552,7 @@ endtask
 `include "gl_coh_tests_races.svh"
 `include "gl_coh_tests_owed.svh"
 `include "gl_coh_tests_wb.svh"
+`include "gl_coh_tests_ids.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1596,6 +1597,8 @@ task automatic run_test(string name);
     "wb_stray_victim": test_wb_stray_victim();
     "wb_stray_clean": test_wb_stray_clean();
     "wb_stale_race": test_wb_stale_race();
+    "same_id_wait_slot": test_same_id_wait_slot();
+    "owed_reset": test_owed_reset();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
