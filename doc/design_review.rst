@@ -617,8 +617,11 @@ failure.
      - medium
      - The text says that of two snoops with one id, the one that reaches
        T1 second is dropped, whichever arrived first.
-     - None. Both snoops come from a home that breaks H6, and no test
-       sends them in this order.
+     - ``coh_same_id_wait_slot`` (both builds) parks snoop A on a locked
+       line while B, with A's id, passes T1 and owes its data, and checks
+       that A is dropped with ``PROTOCOL``. It also sends the plain order,
+       back to back and three cycles apart, and a third snoop with the id
+       onto a locked line, which is dropped before it waits.
    * - R54
      - The home drops the link while the cache owes data under id 5, ends
        that snoop, and reuses id 5 after the new handshake. The cache drops
@@ -658,5 +661,9 @@ failure.
      - The interface chapter excludes dropped snoops from the reservation
        rule and the bound, and names the owed slots and owing flags in the
        reset list.
-     - ``coh_owing_snoop_dropped``. No test checks the owed slots across a
-       reset.
+     - ``coh_owing_snoop_dropped``, and ``coh_owed_reset`` (both builds),
+       which resets the state pipe in 14 rounds with data owed under five
+       ids, DAT out held or opening up to 24 cycles before the reset, and
+       checks that nothing owed leaves afterwards and that snoops with the
+       same ids are answered without ``PROTOCOL``. No test checks that a
+       dropped snoop leaves the reservation alone.
