@@ -637,7 +637,10 @@ failure.
      - The interface chapter states that an atomic whose request transfers 2
        or more cycles before the last beat, or later, is never answered
        ERROR by that CompData.
-     - None. No test sends an atomic near a failed fill's last beat.
+     - ``top_*_amo_after_error_fill`` sends AMOs and LRs from 16 cycles
+       before to 12 cycles after the last beat of a failed CompData, with
+       the fill buffer free and with it full, and requires an OK answer
+       from 2 cycles before the beat on and some ERROR answers before it.
    * - R56
      - "Is performed" and "entries for the line are dropped" promised more
        than the design does, since a later CompData can fail too and only
