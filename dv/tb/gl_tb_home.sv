@@ -71,6 +71,7 @@ module gl_tb_home
     longint unsigned                data_cycle;  // last SnpData beat taken, 0 before
     gl_moesi_e                      answer;  // state in the SnpResp
     bit                             answer_data;
+    bit                             crossed_drop;  // open when the home dropped the link
   endclass
 
   class gl_tb_read;  // a read of the cache waiting for its data and CompAck
@@ -91,7 +92,8 @@ module gl_tb_home
   typedef enum int {
     LinkDown,
     LinkUp,
-    LinkTeardown
+    LinkTeardown,
+    LinkDropped  // the home dropped its acknowledge and waits for the request to fall
   } link_e;
 
   // SETTINGS
@@ -143,6 +145,7 @@ module gl_tb_home
   longint unsigned snoops_sent;
   longint unsigned error_fills;
   longint unsigned teardowns;
+  longint unsigned home_drops;
   longint unsigned max_snoop_latency;
   longint unsigned fill_latency_hist[64];  // REQ transfer to last beat, in cycles
   longint unsigned fills_shifted_cycles;  // cycles fills moved to find free DAT in cycles
@@ -184,6 +187,11 @@ module gl_tb_home
   gl_rsp_in_flit_t wb_held[$];
   bit victim_snoop_shared;  // the peer read of victim_snoop is a ReadShared
   bit hold_rsp;  // the cache's RSP out flits wait here unread, and keep their credits
+  bit hold_rsp_credit;  // no RSP out credit is returned
+  // The acknowledge falls while the link is up, as when the home's link alone is reset. The
+  // directory, the transactions and every snoop open at the cache are kept. Tests set it only
+  // while no flit or credit of the cache is in flight.
+  bit drop_link;
   gl_rsp_out_flit_t rsp_held[$];
   longint unsigned data_before_resp;  // SnpData complete before its SnpResp was read
   longint unsigned evicts_on_busy;  // Evicts of the cache that arrived on a busy line
@@ -836,7 +844,9 @@ module gl_tb_home
       rec.answer = gl_moesi_e'(flit.state);
       rec.answer_data = flit.data;
       if (snoop_log_on) snoop_log.push_back(rec);
-      if (cycle - rec.sent > max_snoop_latency) max_snoop_latency = cycle - rec.sent;
+      // the snoop bound assumes a link that stays up
+      if (!rec.crossed_drop && cycle - rec.sent > max_snoop_latency)
+        max_snoop_latency = cycle - rec.sent;
       if (rec.ghost) begin
         if (flit.state != MoesiI || flit.data)
           tb_error($sformatf(
@@ -1053,6 +1063,9 @@ module gl_tb_home
     foreach (dut_snoop[id]) begin
       gl_tb_snoop rec = dut_snoop[id];
       gl_tb_dir   entry = get_dir(rec.line);
+      // the cache may have taken the line and sent its notice before the reset
+      if (!rec.answered && !rec.ghost && rec.op != SnpShared && rec.dir_state != MoesiI)
+        snoop_leaves++;
       if (entry.cur != null && entry.cur.snoops_open > 0) begin
         entry.cur.snoops_open--;
         if (entry.cur.snoops_open == 0) grant(entry, entry.cur);
@@ -1069,6 +1082,7 @@ module gl_tb_home
     req_rx_cycle.delete();
     snp_q.delete();
     rsp_q.delete();
+    rsp_held.delete();
     comp_held.delete();
     wb_held.delete();
     dat_q.delete();
@@ -1080,6 +1094,20 @@ module gl_tb_home
     gl_ref_msg_drop_all();
     copies_granted.delete();
     copies_noticed.delete();
+  endfunction
+
+  // Credits of both directions are void once the acknowledge falls, and the home keeps every
+  // other record of the cache.
+  function automatic void home_drop();
+    home_drops++;
+    drop_link = 1'b0;
+    if (req_rx.size() != 0 || rsp_held.size() != 0)
+      tb_error("home: link dropped with flits of the cache unread");
+    for (int i = 0; i < 3; i++) begin
+      credit_due[i].delete();
+      credits[i] = 0;
+    end
+    foreach (dut_snoop[id]) dut_snoop[id].crossed_drop = 1'b1;
   endfunction
 
   function automatic string busy_reason();
@@ -1242,7 +1270,15 @@ module gl_tb_home
           teardown();
           link = LinkTeardown;
           link_timer = 0;
+        end else if (drop_link) begin
+          tb_note(1, "home: acknowledge dropped with the link up");
+          home_drop();
+          link = LinkDropped;
+          ack_d <= 1'b0;
         end
+      end
+      LinkDropped: begin
+        if (!link_req_i) link = LinkDown;
       end
       default: begin
         if (link_req_i)
@@ -1341,7 +1377,7 @@ module gl_tb_home
 
     // OUTPUTS TO THE CACHE
     req_credit_d <= (link == LinkUp) && !starve && pop_credit(0);
-    rsp_out_credit_d <= (link == LinkUp) && pop_credit(1);
+    rsp_out_credit_d <= (link == LinkUp) && !hold_rsp_credit && pop_credit(1);
     dat_out_credit_d <= (link == LinkUp) && !starve && !hold_dat_out && pop_credit(2);
     snp_valid_d <= 1'b0;
     rsp_in_valid_d <= 1'b0;
