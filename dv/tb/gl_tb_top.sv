@@ -1037,6 +1037,7 @@ module gl_tb_top
       else if (kills_test(test)) run_directed_kills();
       else if (fabric_test(test)) run_directed_fabric();
       else if (bounds_test(test)) run_directed_bounds();
+      else if (owed_test(test)) run_directed_owed();
       else run_directed();
     end
 
@@ -1095,5 +1096,6 @@ module gl_tb_top
   `include "gl_tb_directed_kills.svh"
   `include "gl_tb_directed_fabric.svh"
   `include "gl_tb_directed_bounds.svh"
+  `include "gl_tb_directed_owed.svh"
 
 endmodule
