@@ -1038,6 +1038,7 @@ module gl_tb_top
       else if (fabric_test(test)) run_directed_fabric();
       else if (bounds_test(test)) run_directed_bounds();
       else if (edges_test(test)) run_directed_edges();
+      else if (owed_test(test)) run_directed_owed();
       else run_directed();
     end
 
@@ -1097,5 +1098,6 @@ module gl_tb_top
   `include "gl_tb_directed_fabric.svh"
   `include "gl_tb_directed_bounds.svh"
   `include "gl_tb_directed_edges.svh"
+  `include "gl_tb_directed_owed.svh"
 
 endmodule
