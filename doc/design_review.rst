@@ -630,7 +630,11 @@ failure.
      - H6 and the interface chapter's "Reset of the home" say that a snoop
        stays open across a drop of the link until its SnpResp and any
        SnpData have arrived, since the cache keeps and sends them.
-     - None. No test drops the link while data is owed.
+     - ``top_*_owed_link_drop`` drops the home's link acknowledge while
+       four snoops owe data, two of them with their SnpResp still in the
+       cache, and requires every answer exactly once after the new
+       handshake, the ids kept open by the home until then, and a normal
+       answer when each id is used again.
    * - R55
      - Atomics had no bound for a fill error, while loads and stores had.
      - low
@@ -668,5 +672,7 @@ failure.
        which resets the state pipe in 14 rounds with data owed under five
        ids, DAT out held or opening up to 24 cycles before the reset, and
        checks that nothing owed leaves afterwards and that snoops with the
-       same ids are answered without ``PROTOCOL``. No test checks that a
-       dropped snoop leaves the reservation alone.
+       same ids are answered without ``PROTOCOL``. ``top_*_owed_cache_reset``
+       resets the cache with data owed and requires that no answer on an
+       old id leaves after the reset. No test checks that a dropped snoop
+       leaves the reservation alone.
