@@ -12,9 +12,10 @@ registered store buffer results (chapter "Microarchitecture", section "Store
 buffer", and chapter "State pipe", sections "Install grant", "Line locks" and
 "Model"), R40 from the top-level grant tests, R41 to R47 from the review of
 the registered kill (chapter "Microarchitecture", section "Kill in the
-MSHRs"), and R48 to R58 from the review of the owed data slot per snoop id
+MSHRs"), R48 to R58 from the review of the owed data slot per snoop id
 and of the fill error report (chapter "State pipe", section "Owed data", and
-chapter "Microarchitecture", section "Fill errors in the MSHRs"). In R33 to
+chapter "Microarchitecture", section "Fill errors in the MSHRs"), and R59
+from the top-level tests of a drop of the link. In R33 to
 R39 the cycle t is the T1 grant, so the result is on ``res_i`` in t+1 and in
 the store buffer's result register in t+2. In R41 to R47 the cycle t is the
 cycle of the kill on ``ld_kill_valid_i``. The last
@@ -676,3 +677,15 @@ failure.
        resets the cache with data owed and requires that no answer on an
        old id leaves after the reset. No test checks that a dropped snoop
        leaves the reservation alone.
+   * - R59
+     - The interface chapter did not say what becomes of inbound flits when
+       the home drops ``link_ack_i``. The receive buffers are emptied while
+       the link is down, so a snoop still in the SNP receive buffer is never
+       answered, and a home that keeps it open waits for good.
+     - medium
+     - None in the design. The interface chapter, section "Reset of the
+       home", states that such flits are discarded and that a home that
+       drops the acknowledge without resetting the cache must first have
+       every SNP credit back.
+     - ``top_*_owed_link_drop`` drops the link only with every SNP credit
+       back. No test drops it with a flit in a receive buffer.

@@ -1243,7 +1243,14 @@ When ``link_ack_i`` falls while the link is up, the cache drops
 states, and the MSHRs, the victim and store buffers and the flits waiting to
 be sent are kept. Those flits go out once the new link is up. A transaction
 that the home ended is not recovered, so a load, store or atomic that waits
-on it gets no response. Owed snoop data is kept too and leaves after the new
+on it gets no response.
+
+Flits still in the cache's receive buffers when ``link_ack_i`` falls, and
+flits that arrive while the link is down, are discarded. A discarded snoop is
+never answered, so a home that drops ``link_ack_i`` without resetting the
+cache must first have every SNP credit back. A discarded response or data
+flit leaves its transaction without an end, like a transaction that the home
+ended. Owed snoop data is kept too and leaves after the new
 handshake under its ``snp_id``, so the home keeps each snoop of this cache
 open across the drop, and reuses none of their ids, until the SnpResp and any
 SnpData have arrived.
