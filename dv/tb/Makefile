@@ -15,7 +15,8 @@ TB_INCS  := $(addprefix $(REPO)/dv/tb/,gl_tb_directed.svh gl_tb_directed_amo.svh
                                      gl_tb_directed_progress.svh \
                                      gl_tb_directed_checks.svh gl_tb_directed_races.svh \
                                      gl_tb_directed_grants.svh gl_tb_directed_kills.svh \
-                                     gl_tb_directed_fabric.svh gl_tb_directed_bounds.svh)
+                                     gl_tb_directed_fabric.svh gl_tb_directed_bounds.svh \
+                                     gl_tb_directed_kill_notice.svh)
 REF_SRCS := $(REPO)/dv/ref/gl_ref.c
 RTL_SRCS := $(wildcard $(REPO)/rtl/*.sv $(REPO)/rtl/*.f)
 

@@ -131,6 +131,7 @@ module gl_tb_core
   gl_size_e script_sizes[$];
   longint unsigned script_cycles[$];  // no earlier cycle offers a directed request, 0 for none
   int script_ids[$];  // id of a directed load, -1 for the next one in order
+  int unsigned script_pa_delays[$];  // extra cycles before a directed load's PA beat
   bit va_remap;  // the TLB maps each page to a virtual page with other bits
   logic [VpnW-1:0] va_pages[logic [PpnW-1:0]];  // virtual page of a physical page, when set
 
@@ -301,6 +302,7 @@ module gl_tb_core
     load.cancel = plan_rng.chance(cancel_pct);
     roll = plan_rng.below(100);
     load.pa_delay = (roll < late_pct) ? 1 + plan_rng.below(5) : 0;
+    if (script_pa_delays.size() != 0) load.pa_delay = script_pa_delays.pop_front();
     load.kill_after = -1;
     load.kill_younger = 1'b0;
     load.rsp_hold = 0;

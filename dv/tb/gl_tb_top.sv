@@ -562,6 +562,7 @@ module gl_tb_top
           "expected %0d reads on REQ, one per line, saw %0d", expect_reads, u_home.dut_reads_seen));
     if (u_home.snoops_sent < min_snoops)
       tb_error($sformatf("expected at least %0d snoops, sent %0d", min_snoops, u_home.snoops_sent));
+    kill_notice_report();
     if (tb_errors == 0 && ref_errors == 0) begin
       $display("[tb] PASS");
       $finish;
@@ -1037,6 +1038,7 @@ module gl_tb_top
       else if (kills_test(test)) run_directed_kills();
       else if (fabric_test(test)) run_directed_fabric();
       else if (bounds_test(test)) run_directed_bounds();
+      else if (kill_notice_test(test)) run_directed_kill_notice();
       else run_directed();
     end
 
@@ -1095,5 +1097,6 @@ module gl_tb_top
   `include "gl_tb_directed_kills.svh"
   `include "gl_tb_directed_fabric.svh"
   `include "gl_tb_directed_bounds.svh"
+  `include "gl_tb_directed_kill_notice.svh"
 
 endmodule
