@@ -562,6 +562,7 @@ module gl_tb_top
           "expected %0d reads on REQ, one per line, saw %0d", expect_reads, u_home.dut_reads_seen));
     if (u_home.snoops_sent < min_snoops)
       tb_error($sformatf("expected at least %0d snoops, sent %0d", min_snoops, u_home.snoops_sent));
+    kill_notice_report();
     if (tb_errors == 0 && ref_errors == 0) begin
       $display("[tb] PASS");
       $finish;
@@ -1039,6 +1040,7 @@ module gl_tb_top
       else if (bounds_test(test)) run_directed_bounds();
       else if (edges_test(test)) run_directed_edges();
       else if (owed_test(test)) run_directed_owed();
+      else if (kill_notice_test(test)) run_directed_kill_notice();
       else run_directed();
     end
 
@@ -1099,5 +1101,6 @@ module gl_tb_top
   `include "gl_tb_directed_bounds.svh"
   `include "gl_tb_directed_edges.svh"
   `include "gl_tb_directed_owed.svh"
+  `include "gl_tb_directed_kill_notice.svh"
 
 endmodule
