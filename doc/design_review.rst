@@ -497,7 +497,12 @@ failure.
        it.
      - ``mshr_kill_*`` and ``mshr_notice_*``, which check ``notice_hold_o``
        and the second mark in every cycle and count marks in the cycle after
-       a kill.
+       a kill. At the top level ``top_*_kill_notice_snoop`` and
+       ``top_*_kill_notice_replace`` kill the waiting loads in every cycle
+       around a snoop or an eviction that sends a notice, and
+       ``top_*_kill_snoops`` mixes kills and snoops at random. All three
+       require every notice within 200 cycles of the last load being
+       answered or killed.
    * - R43
      - The rule "from t+1 on, no answer shows an id the kill of t covers"
        fails on legal traffic, because a request in t+1 may reuse a covered
@@ -520,9 +525,10 @@ failure.
        any killed miss. The text says that whether such a read is sent
        depends on the cycle of the kill.
      - ``top_*_kill``, ``top_*_squash`` and ``top_*_kill_sweep``, whose
-       reference model accepts a read and install for a killed load, and
+       reference model accepts a read and install for a killed load,
        ``mshr_kill_*``, which requires loads killed in the cycle their miss
-       is accepted.
+       is accepted, and ``top_*_kill_read_count``, which counts the killed
+       loads that send a read and fails one killed before its PA beat.
    * - R45
      - The text did not say whether the cover in t+1 leaves out the covered
        targets in the same cycle. Read the other way, ``notice_hold_o``
@@ -532,7 +538,9 @@ failure.
        without the targets and the answer register that the registered kill
        covers.
      - ``mshr_notice_*`` and ``mshr_kill_*``, which expect the second mark in
-       the cycle after the kill of the last covered load.
+       the cycle after the kill of the last covered load, and
+       ``top_*_kill_notice_snoop``, which kills every waiting load between a
+       snoop's arrival and its SnpResp.
    * - R46
      - A stopped answer drops from ``fill_valid_o`` in t+1 without a
        transfer, against the persistence rule of the chapter's conventions.

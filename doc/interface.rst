@@ -394,9 +394,11 @@ that transfers on a port belongs to the n-th request that transferred there.
   nothing else happens. This is the anti-token of "Synchronous Elastic
   Systems", section "Early evaluation and performance analysis".
 * The core sends exactly one PA beat or cancel for every request that
-  transferred, killed or not. A request killed before its PA beat arrived
-  leaves an anti-token in the PA path, which absorbs exactly one PA beat or
-  cancel without effect, so the next request never pairs with a stale PA.
+  transferred, killed or not. A request killed in a cycle before its PA beat
+  transfers leaves an anti-token in the PA path, which absorbs exactly one PA
+  beat or cancel without effect, so the next request never pairs with a
+  stale PA. A request killed in the cycle of its PA beat or later may send a
+  read (see `Kill`_).
 
 At most one load with a given id is in flight. A load is in flight from its
 request's transfer until its response transfers, it is killed, or its cancel
