@@ -260,59 +260,54 @@ input hold slack must then cover it.
 
 ### Both builds
 
-On revision 499c5ea, whose RTL is the final one (ddbdd0c), on the shared
-8-core machine with a load average of 11 to 12 beside two layouts
-(`make synth-gl_l1d_large SYNTH_CORES=3` and `make synth-gl_l1d_small`, two
-cores, run side by side). Times are wall clock.
+On revision 2488bf1, whose RTL is the delivered one, on the shared 8-core
+machine beside top-level image builds and simulations (load 10 to 25), with
+`make synth-gl_l1d_large SYNTH_CORES=3` and `make synth-gl_l1d_small` run
+side by side. Times are wall clock.
 
 | build | cells | flops | macros | area (um2) | of which macros | worst setup slack WC (ps) | kill to `ld_rsp_valid_o` slack (ps) | time (s) |
 |---|---|---|---|---|---|---|---|---|
-| `gl_l1d_large` | 475,141 | 49,409 | 41 | 93,917 | 35,672 | +3.9 | +485.1 | 1,009 |
-| `gl_l1d_small` | 211,659 | 27,823 | 20 | 44,567 | 17,077 | +421.8 | +421.8 | 455 |
+| `gl_l1d_large` | 470,013 | 49,409 | 41 | 93,629 | 35,672 | +160.1 | +485.1 | 1,598 |
+| `gl_l1d_small` | 211,434 | 27,823 | 20 | 44,592 | 17,077 | +421.8 | +421.8 | 412 |
 
-- Both builds meet 2.604 ns at WC with no failing endpoint, the large one
-  by 3.9 ps. Its worst path runs between registers, from a load pipe's S2
-  register (`fwd_wpa_o`) through the hit compare, the miss hand-off and the
-  MSHR merge into an entry's line field (2,484 ps of logic, 57 levels). On
-  eba642d, before the final MSHR changes, the same kind of path had
-  +219.4 ps. The small build's worst path is the kill to `ld_rsp_valid_o`,
-  and its worst path between registers (the same path in the small MSHRs)
-  has +628.0 ps.
-- The kill no longer reaches the MSHRs' target registers in its own cycle.
+- Both builds meet 2.604 ns at WC with no failing endpoint. The large
+  build's worst path runs between registers, from a load pipe's S2 register
+  (`fwd_wpa_o`) into the answer targets of the MSHRs' fill stage (2,328 ps
+  of logic, 51 levels). The same register reaches the MSHR entries' line and
+  op fields with +172.1 to +188.2 ps. The small build's worst path is the
+  kill to `ld_rsp_valid_o`, and its worst path between registers (from the
+  same S2 register into an MSHR entry) has +524.7 ps.
+- The kill does not reach the MSHRs' target registers in its own cycle.
   The load pipe hands its miss over whatever the kill, and the MSHRs apply
   the kill one cycle late from a register and hold back the answers it
   covers (chapter "Microarchitecture", section "Kill in the MSHRs"). The
-  worst path from the kill into a register now ends in a load pipe's
-  response buffer, +982.9 ps in the large build.
+  worst path from the kill into a register ends in a load pipe's response
+  buffer, +982.9 ps in the large build.
 
 ### Units
 
-Each unit alone, from `make synth-unit-<unit>-<build>`, beside the state it
-must hold. `gl_amo`, `gl_fab` and `gl_coh` in both builds and the small
-`gl_mshr` were synthesized on revision 499c5ea, whose RTL is the final one
-(ddbdd0c), and the large `gl_mshr` on ddbdd0c itself. `gl_ld_pipe` is from eba642d, `gl_st_buf`,
-`gl_data_arr` and the rest from 4b09e07 (`gl_tag_arr` on 780e970, and the
-large `gl_st_buf` on cc933d6, whose logic is the same), and their RTL has not
-changed since.
+Each unit alone, from `make -j2 synth-units` on revision 2488bf1 (the
+delivered RTL), beside the state it must hold. The run shared the machine
+with the netlist simulations below and top-level image builds.
 
 | unit | build | cells | flops | state it must hold (bits) | macros | area (um2) | worst setup slack WC (ps) | time (s) |
 |---|---|---|---|---|---|---|---|---|
-| `gl_ld_pipe` | large | 7,722 | 632 | 581 | 0 | 974 | +316.7 | 89 |
-| `gl_ld_pipe` | small | 6,802 | 631 | 581 | 0 | 841 | +467.3 | 72 |
-| `gl_st_buf` | large | 106,468 | 10,948 | 10,528 | 0 | 12,737 | +201.1 | 559 |
-| `gl_st_buf` | small | 42,705 | 5,507 | 5,136 | 0 | 5,432 | +366.6 | 123 |
-| `gl_tag_arr` | large | 146,557 | 15,363 | 13,248 + 2,112 | 9 | 31,375 | +556.6 | 466 |
-| `gl_tag_arr` | small | 53,038 | 7,298 | 6,592 + 704 | 4 | 12,901 | +605.2 | 163 |
-| `gl_data_arr` | large | 12,790 | 595 | 0 + 512 | 32 | 23,330 | +533.4 | 30 |
-| `gl_data_arr` | small | 7,950 | 544 | 0 + 512 | 16 | 11,868 | +631.1 | 28 |
-| `gl_mshr` | large | 111,620 | 9,805 | 8,924 | 0 | 13,563 | +4.3 | 502 |
-| `gl_mshr` | small | 41,240 | 4,100 | 3,728 | 0 | 5,178 | +215.1 | 131 |
-| `gl_coh` | large | 59,227 | 7,330 | 4,920 | 0 | 7,490 | +105.2 | 86 |
-| `gl_coh` | small | 37,059 | 5,646 | 3,444 | 0 | 5,009 | +247.1 | 57 |
-| `gl_fab` | large | 16,155 | 3,260 | 2,760 | 0 | 2,340 | +1109.0 | 19 |
-| `gl_fab` | small | 16,155 | 3,260 | 2,760 | 0 | 2,340 | +1109.0 | 23 |
-| `gl_amo` | large | 4,403 | 624 | 547 | 0 | 599 | +1163.6 | 18 |
-| `gl_amo` | small | 4,366 | 622 | 547 | 0 | 595 | +1203.8 | 20 |
+| `gl_ld_pipe` | large | 7,722 | 632 | 581 | 0 | 974 | +316.7 | 58 |
+| `gl_ld_pipe` | small | 6,802 | 631 | 581 | 0 | 841 | +467.3 | 57 |
+| `gl_st_buf` | large | 106,468 | 10,948 | 10,528 | 0 | 12,737 | +201.1 | 723 |
+| `gl_st_buf` | small | 42,705 | 5,507 | 5,136 | 0 | 5,432 | +366.6 | 127 |
+| `gl_tag_arr` | large | 146,557 | 15,363 | 13,248 + 2,112 | 9 | 31,375 | +556.6 | 420 |
+| `gl_tag_arr` | small | 53,038 | 7,298 | 6,592 + 704 | 4 | 12,901 | +605.2 | 114 |
+| `gl_data_arr` | large | 12,790 | 595 | 0 + 512 | 32 | 23,330 | +533.4 | 38 |
+| `gl_data_arr` | small | 7,950 | 544 | 0 + 512 | 16 | 11,868 | +631.1 | 26 |
+| `gl_mshr` | large | 109,711 | 9,805 | 8,924 | 0 | 13,509 | -31.9 | 1,079 |
+| `gl_mshr` | small | 41,377 | 4,100 | 3,728 | 0 | 5,199 | +272.6 | 202 |
+| `gl_coh` | large | 59,227 | 7,330 | 4,920 | 0 | 7,490 | +105.2 | 165 |
+| `gl_coh` | small | 37,059 | 5,646 | 3,444 | 0 | 5,009 | +247.1 | 72 |
+| `gl_fab` | large | 16,155 | 3,260 | 2,760 | 0 | 2,340 | +1109.0 | 50 |
+| `gl_fab` | small | 16,155 | 3,260 | 2,760 | 0 | 2,340 | +1109.0 | 26 |
+| `gl_amo` | large | 4,403 | 624 | 547 | 0 | 599 | +1163.6 | 42 |
+| `gl_amo` | small | 4,366 | 622 | 547 | 0 | 595 | +1203.8 | 22 |
 
 - The state is the payload the specification gives each unit: store buffer
   entries of 512 data, 64 mask and 50 line bits with their order matrices,
@@ -321,9 +316,8 @@ changed since.
   data lines, and the fabric's receive buffers. The tag array also holds the
   last row read from each tag copy (704 bits large, 352 small), because the
   RAM wrapper keeps its output after a write or an idle cycle.
-- The state column was worked out for revision 4b09e07. Since then
-  `gl_coh` keeps an owed-data slot for every snoop id, which the column
-  does not count, and its flops are 64% (small) and 49% (large) above it.
+- The state column does not count the owed-data slot that `gl_coh` keeps
+  for every snoop id, so its flops are 64% (small) and 49% (large) above it.
 - Every other unit's flops are within 35% of that state. The rest are control,
   the state pipe's admission slots and bank queue, and the fabric's transmit
   registers. `gl_fab` and `gl_amo` are configured alike in both builds.
@@ -341,13 +335,15 @@ changed since.
   word of every entry for each pipe, and most of the tag array's logic is the
   read ports of its flop arrays (two micro-tag rows, five state rows) and the
   enable of every flop, because ASAP7 has no flop with an enable.
-- `gl_mshr` alone in the large build has +4.3 ps on a path from
-  `miss_req_i` to `perm_res_o` through the allocation, where the store
-  buffer's permission miss is decided after the loads of the same cycle
-  (1,037 ps of logic between two unit ports, against 874 ps and +167.9 ps on
-  eba642d). The allocation now also passes over MSHRs whose txn has a
-  CompAck held for its install. Its worst path between registers starts at
-  the kill register (+988.3 ps).
+- `gl_mshr` alone in the large build misses its budget by 31.9 ps on the
+  path from `miss_req_i` to `perm_res_o` through the allocation, where the
+  store buffer's permission miss is decided after the loads of the same
+  cycle and MSHRs whose txn has a CompAck held for its install are passed
+  over. It has 1,073.5 ps of logic between two unit ports, against the
+  1,041.6 ps (40% of the cycle) that a unit's port budgets leave such a
+  path. In the block this path starts at a load pipe's S2 register and ends
+  in the store buffer, and no path of the large build has less than
+  +160.1 ps. Its worst path between registers has +900.3 ps.
 - `gl_coh` alone in the large build has +105.2 ps on a path from
   `lock_line_i` to `sh_rd_set_o`, 936 ps of logic between two unit ports.
   In the block that path starts at the store buffer's lock registers and is
@@ -368,10 +364,10 @@ of the small build and `gl_ld_pipe` and `gl_data_arr` of the large build.
 
 The figures come from `make pnr-unit-<unit>-<build> PNR_CORES=4`, run one
 at a time on the shared 8-core machine unless noted. `syn/layout_runs.md`
-records every attempt. The final RTL is revision ddbdd0c. The RTL of
-`gl_ld_pipe`, `gl_data_arr`, `gl_tag_arr` and `gl_st_buf` is the same there
-as in the revisions they were laid out on, and the SDC and flow settings
-have not changed since 2454e7a.
+records every attempt. The delivered RTL is revision 2488bf1. The units
+below were laid out on earlier revisions, and in each of them the unit's
+RTL, the SDC, the flow settings and `scripts/pnr_check.py` are the same as
+in 2488bf1, whose only RTL change after them is in `rtl/gl_mshr_entry.sv`.
 
 | unit | build | revision | cells | die (um) | unrouted nets | router DRC violations | setup WC / BC (ps) | hold WC / BC (ps) | recovery WC / BC (ps) | removal WC / BC (ps) | earliest register clock BC (ps) | time (s) | check |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -381,8 +377,7 @@ have not changed since 2454e7a.
 | `gl_fab` | small | 1b48a8f | 17,099 | 78.5 x 78.5 | 0 | 0 | +477.8 / +776.6 | +26.9 / +23.7 | +1453.5 / +1648.6 | +21.0 / +21.9 | 91.7 | 1,665 | passes |
 
 `gl_amo` ran with two cores, beside the `gl_st_buf` layout and both builds'
-synthesis, and `gl_fab` with three, beside a CI run. Both revisions hold the
-final RTL.
+synthesis, and `gl_fab` with three, beside a CI run.
 
 The worst hold slack from a data input at BC, on which the margin between
 units is built (section "Synthesis and layout"), is +35.1 ps in
@@ -390,23 +385,22 @@ units is built (section "Synthesis and layout"), is +35.1 ps in
 in `gl_fab`. The fabric port's neighbours, `gl_mshr` and `gl_coh`, have no
 layout, so no margin is worked out for its boundaries.
 
-These units were not laid out on the final RTL, or did not finish:
+These units have no layout that passes on the delivered RTL:
 
 - `gl_tag_arr` small passed clock tree synthesis (one hold buffer) and
   global routing (two). Its detailed routing was ended by the machine's
   out-of-memory killer, at 20.1 GB with four threads and again at 16.1 GB
   with two, while other jobs ran beside it.
-- `gl_st_buf` small was still in detailed routing when these figures were
-  taken. Its last finished layout (revision a7ac6c5, same RTL, port delays
-  from the first register by name) passed with +11.6 ps of setup at WC and
-  +27.6 ps of hold at BC.
-- `gl_coh` and `gl_mshr` small changed with the final RTL and were not laid
-  out for lack of time. Neither has a finished layout.
+- `gl_st_buf` small was stopped in detailed routing for lack of time. Its
+  last finished layout (revision a7ac6c5, same RTL, port delays from the
+  first register by name rather than the earliest) passed with +11.6 ps of
+  setup at WC and +27.6 ps of hold at BC.
+- `gl_coh` and `gl_mshr` small have no finished layout.
 - The large `gl_ld_pipe` and `gl_data_arr` were not started for lack of
   time.
 
 The large `gl_st_buf` (106,468 cells after synthesis), `gl_tag_arr`
-(146,557), `gl_mshr` (108,798) and `gl_coh` (59,227) are synthesized and
+(146,557), `gl_mshr` (109,711) and `gl_coh` (59,227) are synthesized and
 timed by `make synth-units` but not laid out. The small `gl_tag_arr` (about
 53,000 cells) took more than 16 GB in detailed routing, so a unit of twice
 its size would not fit in the 24 GiB of our machines. Their small
@@ -497,60 +491,35 @@ or a missing log does not count as finding the fault.
 | `make netlist-test-fault` | D of the flop of bit 2 of the head response of the last load pipe (`ld_rsp_o[2]` in `u_rsp`) tied to 0, which clears data bit 0 of every load answered on that port | `[tb] FAIL` (the first error line is printed) |
 | `make netlist-reset-fault` | RESETN of the flop of `link_req_o` in `gl_fab` tied high | `[reset] FAIL` |
 
-On the netlists of revision 32a799f from `make synth-gl_l1d_small` and `make
-synth-gl_l1d_large`, on the shared 8-core machine with a load average of 5 to
-15. Times are wall clock for the whole make target, flattening included.
+On the netlists of revision 2488bf1 (the delivered RTL), from the `make
+synth` runs of the table of both builds above, on the shared 8-core machine
+beside unit synthesis, a layout and top-level tests. Times are wall clock
+for the whole make target, flattening and image build included, except for
+`make netlist-reset`, whose time is the one the target prints for the Icarus
+build and the run.
 
 | build | target | result | time (s) |
 |---|---|---|---|
-| small | `make netlist-test` | passes: 8,829 cycles, 2,000 loads answered on port 0, 1,500 stores, no reference model error | 860 |
-| small | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 71 |
-| small | `make netlist-test-fault` | finds the fault: reference model data errors on port 0 from cycle 203 | 1,043 |
-| small | `make netlist-reset-fault` | finds the fault: `link_req_o` unknown in reset, and three credit outputs unknown after it | 87 |
-| large | `make netlist-test` | passes: 4,649 cycles, 1,015 loads answered on port 0 and 985 on port 1, 1,500 stores, no reference model error | 1,714 |
-| large | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 150 |
-| large | `make netlist-test-fault` | finds the fault: reference model data errors on port 1 from cycle 33 | 1,535 |
-| large | `make netlist-reset-fault` | finds the fault: `link_req_o` unknown in reset, and three credit outputs unknown after it | 194 |
+| small | `make netlist-test` | passes: 8,987 cycles, 2,000 loads answered on port 0, 1,500 stores, no reference model error | 532 |
+| small | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 45 |
+| small | `make netlist-test-fault` | finds the fault: reference model data errors on port 0 from cycle 27 | 510 |
+| small | `make netlist-reset-fault` | finds the fault: `link_req_o` unknown in reset, and three credit outputs unknown after it | 34 |
+| large | `make netlist-test` | passes: 4,690 cycles, 1,015 loads answered on port 0 and 985 on port 1, 1,500 stores, no reference model error | 960 |
+| large | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 75 |
+| large | `make netlist-test-fault` | LARGEFAULT | LARGEFAULTTIME |
+| large | `make netlist-reset-fault` | finds the fault: `link_req_o` unknown in reset, and three credit outputs unknown after it | 86 |
 
-On the netlists of revision eba642d, where the MSHRs apply the kill one cycle
-late from a register, synthesized from that revision with `make synth`:
-
-| build | target | result | time (s) |
-|---|---|---|---|
-| small | `make netlist-test` | passes: 8,829 cycles, 2,000 loads answered on port 0, 1,500 stores, no reference model error | 775 |
-| small | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 61 |
-| large | `make netlist-test` | passes: 4,649 cycles, 1,015 loads answered on port 0 and 985 on port 1, 1,500 stores, no reference model error | 1,825 |
-| large | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 151 |
-
-On the netlists of revision 499c5ea, whose RTL is the final one (ddbdd0c),
-from the `make synth` runs of the table of both builds above:
-
-| build | target | result | time (s) |
-|---|---|---|---|
-| small | `make netlist-test` | passes: 8,987 cycles, 2,000 loads answered on port 0, 1,500 stores, no reference model error | 427 |
-| small | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 31 |
-| large | `make netlist-test` | not run: the image build takes about 11 GB and half an hour, which did not fit beside the layouts before these figures were taken | |
-| large | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 73 |
-
-The planted-fault targets were not run on these netlists. The times of
-`make netlist-reset` are the ones the target prints, for the Icarus build
-and the run.
-
-Most of `make netlist-test` is the image build. For the small build Yosys
-flattens the netlist in about 2 minutes, and Verilator takes 12 minutes and
-4.7 GB to turn it into 123 MB of C++ and compile it, while the test itself
-runs in about 25 s. The large build takes about 4 minutes to flatten and 24
-minutes and 11.1 GB to build into 263 MB of C++, and its test runs in about
-40 s. In the large build's `make netlist-test-fault`, Verilator was ended by
-a signal from outside the make after the image had been linked. We linked
-the image again from its objects and ran the target once more, which reused
-the image, so its time is the sum of both calls.
+Most of `make netlist-test` is the image build. Verilator turns the small
+build's flat netlist into 138 MB of C++ and the large build's into 273 MB,
+compiled at `-O0`. The large image took about 11 GB to build when it was
+measured on revision 32a799f, whose netlist was of about the same size. The
+simulations themselves took 7.6 s (small) and 11.6 s (large).
 
 ## Verification
 
-- `make test` runs 400 tests: the common cells (6), the fabric port (23), the
-  MSHRs (30), the state pipe (78), the store buffer (25), simulations of the
-  formal harnesses (12) and the top level (226, both builds, four of them
+- `make test` runs 420 tests: the common cells (6), the fabric port (23), the
+  MSHRs (30), the state pipe (82), the store buffer (25), simulations of the
+  formal harnesses (12) and the top level (242, both builds, four of them
   added for coverage). The top-level testbench has a core model with a
   load queue, RETRY re-issue, kills, a TLB, a committed-store driver and an
   atomic driver, a home model with its directory and memory that follows the
@@ -563,10 +532,11 @@ the image, so its time is the sum of both calls.
   read, target, store, writeback or message is lost or duplicated. It was
   written from the specification, without the RTL, as were the unit
   testbenches of the state pipe and the store buffer. The exceptions are the
-  state pipe tests of faulty victim buffer flits, owed lines and dropped
-  snoops (`coh_wb_*`, `coh_many_owed_lines`, `coh_owing_snoop_dropped`),
-  which the designers of those mends wrote beside the RTL, with expected
-  values from the protocol chapter.
+  state pipe tests of faulty victim buffer flits, owed lines, dropped
+  snoops, two snoops with one id and owed data across a reset (`coh_wb_*`,
+  `coh_many_owed_lines`, `coh_owing_snoop_dropped`,
+  `coh_*same_id_wait_slot`, `coh_*owed_reset`), which were written beside
+  the RTL, with expected values from the protocol and state pipe chapters.
 - The directed tests `top_*_ack_reuse_*`, `top_large_ack_install_loop`,
   `top_*_amo_waits_for_stores`, `top_*_store_after_error_fill`,
   `top_*_owed_lines_snoop_bound`, `top_*_wbgo_*`, `top_*_wbstale_*`,
@@ -578,6 +548,24 @@ the image, so its time is the sum of both calls.
   before the mends. The reference model holds stores, loads and atomics to
   the fill error bounds of the interface chapter, section "Committed
   stores".
+- `top_*_owed_link_drop` and `top_*_owed_cache_reset` drop the home's link
+  acknowledge, or reset the cache, while snoops owe data. After a drop every
+  SnpResp and SnpData must arrive exactly once after the new handshake, and
+  after a reset none may. `top_*_amo_after_error_fill` sweeps AMOs and LRs
+  from 16 cycles before to 12 cycles after the last beat of a failed
+  CompData and requires OK answers from 2 cycles before the beat on.
+  `top_*_sb_empty_misaligned` checks `sb_empty_o` in every cycle around
+  misaligned stores. Each was shown to fail with a planted fault in a
+  throwaway copy of the testbench, or with a wrong expectation.
+- `top_*_kill_snoops`, `top_*_kill_notice_snoop` and
+  `top_*_kill_notice_replace` kill loads around snoops and evictions that
+  send notices. They fail a response shown in the cycle of a kill or the one
+  after, and a notice that has not left 200 cycles after every load was
+  answered or killed, and each checks that every granted copy of a line ends
+  with exactly one notice. `top_*_kill_read_count` kills a load 0 to 6
+  cycles after its request, with its PA beat 0 to 3 cycles late, and fails a
+  read from a load killed before its PA beat. It prints how many killed
+  loads sent a read (28 of 56 in both builds).
 - Use case 4 (`top_*_amo_random_*`) mixes loads, stores, every atomic and CBO
   and a flush-all every 80 to 150 atomics, with three peers contending for
   twenty lines. `top_*_amo_reset_s85` runs the same traffic with a flush-all
@@ -621,6 +609,7 @@ the image, so its time is the sum of both calls.
   lines without its liveness property and finds no error in 19,863,659
   states, and `make model-state-pipe-full` runs the whole state pipe model
   (8,072,177 states, no error, 476 s on two threads on revision 992f146).
+  The models and the Makefile have not changed since 600d364 and 992f146.
 - `make formal` proves with SymbiYosys that the elastic buffer, the FIFO and
   the credit link lose, duplicate and reorder nothing (unbounded), that the
   fabric port takes every snoop and answers it while REQ and DAT out have no
@@ -774,12 +763,9 @@ next to the target or test that printed them. `make model`, `make synth`,
 `make pnr` and the netlist simulations run outside CI, and what they have
 covered is given under Verification and Synthesis and layout.
 
-The latest changes to the RTL mended the order of CompAcks on one `txn`, the
-snoop bound with many owed lines, the order of atomics after stores, the
-handling of inbound flits that the protocol makes errors, and the window in
-which a fill error drops stores. Every figure of `make ci` under
-Verification was taken on that RTL, and the synthesis and layout figures say
-which revision they come from.
+The delivered RTL is that of revision 2488bf1. Each figure in this README
+names the revision it was taken on, and every run on an earlier revision
+says why it still holds.
 
 The tests that fail, the targets that are missed or not measured, and the
 parts not yet run are listed under Known issues.
@@ -797,16 +783,17 @@ Cover points that no test reaches yet are listed with their reasons in
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit (268 s at a load of 12 to 14), and these parts would not fit. Neither copy has a line that meets both snoop kinds (an O line that a SnpUnique invalidates, or an Upgrade from O that it converts) or a SnpUnique while a load miss is open beside another read or fill. Only `make model-state-pipe-full` checks those. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
-| `make pnr` has not passed on the final RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints (the first two on RTL that is unchanged in the final revision). `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was still in detailed routing when these figures were taken, and its last finished layout (a7ac6c5, same RTL, the earlier port reference) passed. `gl_coh` and `gl_mshr` small, whose RTL changed, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
+| `make pnr` has not passed on the delivered RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints, each laid out on an earlier revision whose unit RTL and constraints are those of the delivered one. `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was stopped in detailed routing for lack of time, and its last finished layout (a7ac6c5, same RTL, the earlier port reference) passed. `gl_coh` and `gl_mshr` small have no finished layout, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
+| `gl_mshr` alone in the large build misses its unit budget by 31.9 ps | `make synth-unit-mshr-large` times the path from `miss_req_i` to `perm_res_o` at 1,073.5 ps against the 1,041.6 ps that the port budgets leave a path through a unit (section "Units"). The large build as a whole has +160.1 ps on its worst path, so the miss is in the split of the cycle between units, not in the block. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
 | The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 5 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
 | WbData and SnpData from a victim buffer line have no stated bound | They rank below the snoop data buffer lines at DAT out. |
 | A CompData that follows a Comp taken as a grant error can be taken by the next read | Once the MSHR carries a new read on the same `txn`, late beats of the read answered by Comp look like the new read's data. A Comp that arrives while a clean beat of the read still waits in the DAT in receive buffer is taken this way too, because only beats taken by the MSHR or flagged beats reported by the port count. The protocol chapter, section "Grant checks", says so. |
 | Owed snoop data can wait up to 1,567 cycles (1,237 in the small build) once DAT out accepts | Every snoop id can owe data at once, and DAT out sends one line every two cycles, so the last of 64 owed lines waits behind 63 others (chapter "State pipe", section "Owed data"). The home keeps those lines busy meanwhile. The longest wait in `coh_owed_bound` was 167 cycles. |
-| Some findings of the review of the owed slots and the fill error report have no test | Design review rows R53 (a snoop in a wait slot and a later snoop with its id), R54 (a link drop while data is owed), R55 (an atomic near a failed fill's last beat) and R58 (owed slots across a reset) are stated in the chapters but no test reaches them. |
+| No test checks that a dropped snoop leaves the reservation alone | Design review row R58. The interface chapter excludes dropped snoops from the reservation rule, and the state pipe tests of dropped snoops do not model the atomic unit. |
+| A drop of the link's acknowledge discards inbound flits | The receive buffers are emptied while the link is down, so a snoop still in the SNP receive buffer is never answered (design review row R59). The interface chapter, section "Reset of the home", makes a home that drops `link_ack_i` without resetting the cache wait for every SNP credit first. No test drops the link with a flit in a receive buffer. |
 | Assertions are off around each faulty flit in the protocol error tests | Verilator ignores the scope of `$assertoff`, so the unit and top-level tests that send a flit the protocol makes an error switch every assertion off for a few cycles (40 in the top-level tests) around it. Only the port checks and the reference model run in that window. |
-| No test checks `sb_empty_o` after a misaligned store | The interface chapter says it falls for one cycle. The top-level testbench checks the level only after aligned stores. |
 | DAT in beats of two CompData must not interleave | The home must keep both beats of one CompData together; the cache does not check it. |
 | `gl_coh.sv`, `gl_mshr.sv`, `gl_l1d.sv` and `gl_amo.sv` are past about 600 lines | Most of their length is ports, wiring between the stage and buffer modules, and assertion blocks; the decision logic is in the submodules. |
 | Micro-tags held in flops | 8 Kibit, above the 4,096-bit rule for arrays in flops, because two pipes read them and three sources write them in one cycle. |
@@ -814,6 +801,5 @@ Cover points that no test reaches yet are listed with their reasons in
 | The home model's final sweep handles at most 64 lines held by the cache | It snoops every held line at once and runs out of snoop ids above that, so random tests keep their line pools small. |
 | The reference model does not know which stores a fill error dropped | A fill error may drop any leading run of the line's live stores that transferred less than the bound of the chapter "Interface", section "Committed stores" (`FillErrorBound` in `dv/tb/gl_tb_pkg.sv`), after the fill's last beat, because the store buffer's entry bounds do not show at the ports. A store from that bound on must be performed, and loads and atomics sent within that section's bounds must not get ERROR from the fill. |
 | Coverage counts a line once per source position | A line or branch is hit if any instance in either build hit it, so a line reached only in one build counts as covered in both. |
-| A notice mark meeting a kill is tested in the MSHR testbench only | Design review rows R42 and R45 (a mark in the cycle after a kill, and the second mark after the last covered answer is killed) are reached by `mshr_kill_*` and `mshr_notice_*`. The top-level kill tests run without snoops, so no eviction notice meets a kill there. |
-| No test checks whether a killed load sends a read | A load killed in the cycle of its miss may now allocate an MSHR and send a read (interface chapter, section "Kill"). The reference model accepts the read and install either way, and no test counts such reads. |
+| The end-of-test wait for quiet notices has no cycle limit | If a notice stays shown and stopped, the top-level test hangs until the test runner's 900 s time-out, which fails it, and output not yet flushed is lost. |
 | The hold margin between units is 24 ps short of checked | Inputs assume a far flop's clock-to-output delay of 34 ps, while outputs are held only to -10 ps, both from the unit's earliest register clock at BC, so 24 ps of the hold budget between two units is covered by neither unit's check. When the block's tree reaches both units' clock ports together, a path from unit S to unit R has real hold slack of at least R's input hold slack, plus S's earliest register clock less R's, less 24 ps, all at BC (section "Synthesis and layout"). Between the units laid out, this is negative into `gl_data_arr`, whose tree is deeper: -66.4 ps from `gl_ld_pipe` (11.8 + 61.3 - 115.5 - 24) and -61.0 ps from `gl_amo`. Those boundaries are not shown safe unless the block's tree reaches the data array's clock port that much earlier, or hold buffers are added there. The other pairs laid out have +10.7 to +65.3 ps. |
