@@ -365,9 +365,9 @@ of the small build and `gl_ld_pipe` and `gl_data_arr` of the large build.
 The figures come from `make pnr-unit-<unit>-<build> PNR_CORES=4`, run one
 at a time on the shared 8-core machine unless noted. `syn/layout_runs.md`
 records every attempt. The delivered RTL is revision 2488bf1. The units
-below were laid out on earlier revisions, and in each of them the unit's
-RTL, the SDC, the flow settings and `scripts/pnr_check.py` are the same as
-in 2488bf1, whose only RTL change after them is in `rtl/gl_mshr_entry.sv`.
+below were laid out on earlier revisions. In each of them the unit's own
+RTL, the SDC, the flow settings and `scripts/pnr_check.py` are those of
+2488bf1, and the RTL that changed since lies outside the unit.
 
 | unit | build | revision | cells | die (um) | unrouted nets | router DRC violations | setup WC / BC (ps) | hold WC / BC (ps) | recovery WC / BC (ps) | removal WC / BC (ps) | earliest register clock BC (ps) | time (s) | check |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -392,9 +392,10 @@ These units have no layout that passes on the delivered RTL:
   out-of-memory killer, at 20.1 GB with four threads and again at 16.1 GB
   with two, while other jobs ran beside it.
 - `gl_st_buf` small was stopped in detailed routing for lack of time. Its
-  last finished layout (revision a7ac6c5, same RTL, port delays from the
-  first register by name rather than the earliest) passed with +11.6 ps of
-  setup at WC and +27.6 ps of hold at BC.
+  last finished layout, on revision a7ac6c5 with the same unit RTL, passed
+  the layout check of that revision with +11.6 ps of setup at WC and
+  +27.6 ps of hold at BC. That revision measured the port delays from the
+  first register by name, and its check had no test of the port reference.
 - `gl_coh` and `gl_mshr` small have no finished layout.
 - The large `gl_ld_pipe` and `gl_data_arr` were not started for lack of
   time.
@@ -509,11 +510,11 @@ build and the run.
 | large | `make netlist-test-fault` | LARGEFAULT | LARGEFAULTTIME |
 | large | `make netlist-reset-fault` | finds the fault: `link_req_o` unknown in reset, and three credit outputs unknown after it | 86 |
 
-Most of `make netlist-test` is the image build. Verilator turns the small
-build's flat netlist into 138 MB of C++ and the large build's into 273 MB,
-compiled at `-O0`. The large image took about 11 GB to build when it was
-measured on revision 32a799f, whose netlist was of about the same size. The
-simulations themselves took 7.6 s (small) and 11.6 s (large).
+Most of `make netlist-test` is the image build. On these netlists
+Verilator turned the small build's flat netlist into 138 MB of C++ in 520 s
+with 4.8 GB, and the large build's into 274 MB in 940 s with 11.0 GB, all
+compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
+(large).
 
 ## Verification
 
@@ -609,7 +610,8 @@ simulations themselves took 7.6 s (small) and 11.6 s (large).
   lines without its liveness property and finds no error in 19,863,659
   states, and `make model-state-pipe-full` runs the whole state pipe model
   (8,072,177 states, no error, 476 s on two threads on revision 992f146).
-  The models and the Makefile have not changed since 600d364 and 992f146.
+  The model files and the Makefile's model targets have not changed since
+  600d364 and 992f146.
 - `make formal` proves with SymbiYosys that the elastic buffer, the FIFO and
   the credit link lose, duplicate and reorder nothing (unbounded), that the
   fabric port takes every snoop and answers it while REQ and DAT out have no
@@ -763,9 +765,12 @@ next to the target or test that printed them. `make model`, `make synth`,
 `make pnr` and the netlist simulations run outside CI, and what they have
 covered is given under Verification and Synthesis and layout.
 
-The delivered RTL is that of revision 2488bf1. Each figure in this README
-names the revision it was taken on, and every run on an earlier revision
-says why it still holds.
+The delivered RTL is that of revision 2488bf1. The figures of `make ci`,
+the measured results, synthesis and the netlist simulations were taken on
+it, and each layout names the revision it was laid out on and why it still
+holds. The model checks depend on the models alone, which have not changed
+since their runs. Times and sizes of the tools themselves, such as image
+builds, were measured on earlier revisions and are given as a guide.
 
 The tests that fail, the targets that are missed or not measured, and the
 parts not yet run are listed under Known issues.
@@ -783,7 +788,7 @@ Cover points that no test reaches yet are listed with their reasons in
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit (268 s at a load of 12 to 14), and these parts would not fit. Neither copy has a line that meets both snoop kinds (an O line that a SnpUnique invalidates, or an Upgrade from O that it converts) or a SnpUnique while a load miss is open beside another read or fill. Only `make model-state-pipe-full` checks those. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
-| `make pnr` has not passed on the delivered RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints, each laid out on an earlier revision whose unit RTL and constraints are those of the delivered one. `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was stopped in detailed routing for lack of time, and its last finished layout (a7ac6c5, same RTL, the earlier port reference) passed. `gl_coh` and `gl_mshr` small have no finished layout, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
+| `make pnr` has not passed on the delivered RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints, each laid out on an earlier revision whose unit RTL and constraints are those of the delivered one. `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was stopped in detailed routing for lack of time, and its last finished layout (a7ac6c5, same unit RTL, earlier constraints and check) passed that revision's check. `gl_coh` and `gl_mshr` small have no finished layout, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
 | `gl_mshr` alone in the large build misses its unit budget by 31.9 ps | `make synth-unit-mshr-large` times the path from `miss_req_i` to `perm_res_o` at 1,073.5 ps against the 1,041.6 ps that the port budgets leave a path through a unit (section "Units"). The large build as a whole has +160.1 ps on its worst path, so the miss is in the split of the cycle between units, not in the block. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |

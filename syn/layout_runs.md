@@ -9,6 +9,7 @@ extracted parasitics. Time is the flow's wall clock, without the report.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `gl_ld_pipe` | small | 2454e7a | 7,328 | 47.9 x 47.9 | 0 | 0 | +350.9 / +630.3 | +47.9 / +35.1 | +1633.1 / +1738.3 | +38.4 / +28.9 | 61.3 | 1,515 | passes |
 | `gl_data_arr` | small | 2454e7a | 12,807 | 175.9 x 175.9 | 0 | 0 | +293.8 / +690.2 | +81.5 / +11.8 | +1578.3 / +1707.0 | +66.6 / +30.2 | 115.5 | 1,979 | passes |
+| `gl_st_buf` | small | a7ac6c5 | 43,445 | 118.5 x 118.5 | 0 | 0 | +11.6 / +469.1 | +28.2 / +27.6 | +424.6 / +1147.9 | +45.5 / +35.5 | | 8,262 | passes that revision's check |
 | `gl_tag_arr` | small | 2454e7a | | 182.7 x 182.7 | | | | | | | | 3,529 | no report |
 | `gl_amo` | small | 499c5ea | 4,744 | 40.6 x 40.6 | 0 | 0 | +616.7 / +848.3 | +52.6 / +38.4 | +1494.9 / +1677.6 | +33.8 / +31.7 | 66.7 | 973 | passes |
 | `gl_st_buf` | small | 1a6db7d | | | | | | | | | | | not finished |
@@ -34,4 +35,10 @@ Notes
   iteration, 13.8 GB, 11,565 violations after the first) when the figures
   were taken for the README, and stopped there.
 - `gl_fab` small: three cores, beside a CI run and a top-level test run. Its
-  RTL is that of the final revision ddbdd0c.
+  unit RTL is that of the delivered revision 2488bf1.
+- `gl_st_buf` small on a7ac6c5: port delays from the first register by
+  name, under that revision's check, which had no test of the port
+  reference and no earliest register column.
+- Worst hold slack from a data input at BC, from each passing unit's
+  report: +35.1 ps (`gl_ld_pipe`), +11.8 ps (`gl_data_arr`), +40.1 ps
+  (`gl_amo`) and +23.7 ps (`gl_fab`).
