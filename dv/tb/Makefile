@@ -70,7 +70,8 @@ EQUIV_BUBBLES       := +core_bubble_pct=30 +rsp_stop_pct=30 +stall_pct=2 +store_
                        +home_bubble_pct=30 +evn_stop_pct=50
 EQUIV_MIN_BUBBLES   ?= 10
 EQUIV_MIN_RESPONSES ?= 1000
-EQUIV_TRACE         := $(BUILD)/$(IMAGE)/equiv
+# The trace names carry a digest of the arguments, so two rows with one seed can run at once.
+EQUIV_TRACE         := $(BUILD)/$(IMAGE)/equiv_$(shell printf '%s' '$(ARGS)' | md5sum | cut -c1-8)
 
 equiv: $(SIM)
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS) \

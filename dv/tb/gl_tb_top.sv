@@ -263,8 +263,12 @@ module gl_tb_top
   task automatic reg_access(bit write, logic [RegAddrW-1:0] addr, logic [RegW-1:0] wdata,
                             output gl_reg_rsp_t rsp, output longint unsigned sent_cycle);
     longint unsigned start = cycle;
-    int unsigned resets_before = reg_resets;
+    int unsigned resets_before;
+    // A request offered in a reset cycle can outlive the clear, transfer just after the reset
+    // and leave its response for the next access, so it is offered only out of reset.
     @(posedge clk);
+    while (!rst_n) @(posedge clk);
+    resets_before = reg_resets;
     reg_valid_q <= 1'b1;
     reg_req_q.addr <= addr;
     reg_req_q.write <= write;
@@ -575,6 +579,28 @@ module gl_tb_top
     forever @(posedge clk);
   endtask
 
+  // A replaced line's notice can leave before a reset that clears its Evict, so the notices
+  // still without an Evict at each reset are allowed for.
+  int unsigned lost_leaves[logic [LineW-1:0]];
+  bit          reset_seen_q;
+
+  always @(posedge clk) begin
+    if (!rst_n && !reset_seen_q) begin
+      int unsigned waiting[logic [LineW-1:0]];
+      foreach (replace_notices[line]) waiting[line] = replace_notices[line];
+      foreach (maint_notices[line]) begin
+        if (!waiting.exists(line)) waiting[line] = 0;
+        waiting[line] += maint_notices[line];
+      end
+      foreach (waiting[line]) begin
+        int unsigned sent = u_home.evicted.exists(line) ? u_home.evicted[line] : 0;
+        int unsigned lost = lost_leaves.exists(line) ? lost_leaves[line] : 0;
+        if (waiting[line] > sent + lost) lost_leaves[line] = waiting[line] - sent;
+      end
+    end
+    reset_seen_q <= !rst_n;
+  end
+
   // every replaced line gets exactly one notice, unless a reset or an overflow swallowed some
   function automatic void check_notices();
     bool_exact : begin
@@ -587,9 +613,10 @@ module gl_tb_top
       end
       foreach (left_notices[line]) begin
         int unsigned sent = u_home.evicted.exists(line) ? u_home.evicted[line] : 0;
+        if (lost_leaves.exists(line)) sent += lost_leaves[line];
         if (left_notices[line] > sent)
           tb_error($sformatf(
-                   "%0d replacement and maintenance notices for line %h, which left %0d times",
+                   "%0d replacement and maintenance notices for line %h, which left %0d times or lost its Evict to a reset",
                    left_notices[line],
                    line,
                    sent
@@ -1045,7 +1072,9 @@ module gl_tb_top
     end
 
     // drain
-    while (!(u_core.in_queue >= u_core.num_loads && u_core.done() && u_store.done() &&
+    // The core model adds its load for the first cycle after a reset on a reset edge, so no
+    // reset edge counts as drained.
+    while (!(rst_n && u_core.in_queue >= u_core.num_loads && u_core.done() && u_store.done() &&
              (num_atomics == 0 || (atomics_drawn && u_amo.done())))) begin
       @(posedge clk);
       check_watchdog();
