@@ -167,8 +167,9 @@ rumur for `make model` and Icarus Verilog 13 for `make netlist-reset`.
 
 Each figure is printed by the named test of `make test` (fixed seeds, both
 builds). The targets are the requirements' figures, or the bound of the
-chapter named beside them. We took every figure on the final RTL with
-`make test COVERAGE=0 TESTS='^top_'` (revision 54a8475, 226 tests passed).
+chapter named beside them. We took every figure with `make test
+COVERAGE=0 TESTS='^top_'` on revision c26f422, which holds the delivered RTL
+of 2488bf1 and the present tests (245 tests passed).
 
 | use case | figure | large | small | target (large / small) | test |
 |---|---|---|---|---|---|
@@ -507,7 +508,7 @@ build and the run.
 | small | `make netlist-reset-fault` | finds the fault: `link_req_o` unknown in reset, and three credit outputs unknown after it | 34 |
 | large | `make netlist-test` | passes: 4,690 cycles, 1,015 loads answered on port 0 and 985 on port 1, 1,500 stores, no reference model error | 960 |
 | large | `make netlist-reset` | passes: 1,301 checks over 8 cycles in reset and 64 after | 75 |
-| large | `make netlist-test-fault` | LARGEFAULT | LARGEFAULTTIME |
+| large | `make netlist-test-fault` | finds the fault: reference model data errors on port 1 from cycle 33 | 1,108 |
 | large | `make netlist-reset-fault` | finds the fault: `link_req_o` unknown in reset, and three credit outputs unknown after it | 86 |
 
 Most of `make netlist-test` is the image build. On these netlists
@@ -518,9 +519,9 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
 
 ## Verification
 
-- `make test` runs 420 tests: the common cells (6), the fabric port (23), the
+- `make test` runs 423 tests: the common cells (6), the fabric port (23), the
   MSHRs (30), the state pipe (82), the store buffer (25), simulations of the
-  formal harnesses (12) and the top level (242, both builds, four of them
+  formal harnesses (12) and the top level (245, both builds, four of them
   added for coverage). The top-level testbench has a core model with a
   load queue, RETRY re-issue, kills, a TLB, a committed-store driver and an
   atomic driver, a home model with its directory and memory that follows the
@@ -576,6 +577,19 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
   (`top_*_equiv`, `top_*_equiv_stores*`) runs each seed without and with
   bubbles on every channel and compares each port's final responses in
   program order and the home's memory image.
+- On revision 2488bf1 we ran 31 random rows with new seeds, 23 each in the
+  small build and 22 in the large, and three more rows with 15 in both
+  builds. Every failure was traced to the testbench. Three seeds of the
+  large build found its faults, which are mended, and each is now a row:
+  `top_large_link_reset_idle` (the drain ended in a reset cycle before the
+  core model's load for the first cycle after it),
+  `top_large_link_reset_notice` (a replacement notice that leaves before a
+  reset clears its Evict was counted as extra) and
+  `top_large_amo_reset_s85_stale_register` (a register request offered in a
+  reset cycle transferred after it, and its response was taken by the next
+  access). Equivalence runs of two rows with one seed, started at once,
+  shared their trace files, so the trace names now carry a digest of the
+  arguments, and those runs are not counted.
 - The kill tests (`top_*_kill_merge_first_beat`, `top_*_kill_at_beat`,
   `top_*_kill_before_answer`, `top_*_kill_younger_fill_lines` and
   `top_*_kill_reuse_id`) place kills in chosen cycles around a fill. The home
