@@ -546,8 +546,8 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
   ports, the CompAck order on a reused txn, a blocked set that once stopped
   the cache for good, atomics behind a pending store, stores and loads after
   a failed fill, snoops on many owed lines, and flits that the protocol makes
-  errors. Each counts that it reached its case, and each failed on the RTL
-  before the mends. The reference model holds stores, loads and atomics to
+  errors. Each counts that it reached its case, and each fails on the RTL of
+  revision 37988a9, before these cases were mended. The reference model holds stores, loads and atomics to
   the fill error bounds of the interface chapter, section "Committed
   stores".
 - `top_*_owed_link_drop` and `top_*_owed_cache_reset` drop the home's link
@@ -667,9 +667,8 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
   | branches | 885 | 890 | 99.4% | 90% |
   | cover points | 79 | 82 | | all, or listed with a reason |
 
-- After the mends changed the random streams, no test hit
-  `c_clean_pin_o_invalid` (SnpInvalid on a line pinned by a WriteClean in
-  O). `top_*_clean_pin_o_invalid` in `dv/cover/tests.list` now reaches it
+- No random test hits `c_clean_pin_o_invalid` (SnpInvalid on a line pinned
+  by a WriteClean in O). `top_*_clean_pin_o_invalid` in `dv/cover/tests.list` reaches it
   with a home that keeps every rule: the home takes a peer's Upgrade before
   the WriteClean, so the SnpInvalid meets the pinned line, and then answers
   the WriteClean with WbStale.
@@ -711,8 +710,8 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
   the test that kills them.
 - These are the figures of the last `.ci/run` (revision 54a8475), which
   prints "27 killed, 1 proved equivalent, 2 waived" and fails above two
-  waived rows. The mends changed lines near some rows, and every row's old
-  text is still in its file.
+  waived rows. Every row's old text is still in its file, and a row whose
+  text is gone fails the run.
 
 ## Throughput analysis
 
@@ -820,5 +819,7 @@ Cover points that no test reaches yet are listed with their reasons in
 | The home model's final sweep handles at most 64 lines held by the cache | It snoops every held line at once and runs out of snoop ids above that, so random tests keep their line pools small. |
 | The reference model does not know which stores a fill error dropped | A fill error may drop any leading run of the line's live stores that transferred less than the bound of the chapter "Interface", section "Committed stores" (`FillErrorBound` in `dv/tb/gl_tb_pkg.sv`), after the fill's last beat, because the store buffer's entry bounds do not show at the ports. A store from that bound on must be performed, and loads and atomics sent within that section's bounds must not get ERROR from the fill. |
 | Coverage counts a line once per source position | A line or branch is hit if any instance in either build hit it, so a line reached only in one build counts as covered in both. |
+| The exact notice balance per line is checked in the kill and notice tests only | `top_*_kill_snoops`, `top_*_kill_notice_*` and `top_*_kill_read_count` require exactly one notice for every granted copy of a line. The other top-level tests match replacement and maintenance notices to each line's Evicts and WriteBacks exactly only in runs without a reset or an all-lines notice, and otherwise only bound them from above. Snoop notices are bounded in total by the snoops that took a line. |
+| The home model sends no snoop while its link is down | After the home drops its acknowledge it still lists the cache as a holder, so `top_*_owed_link_drop` keeps the peers from asking for lines during the drop. |
 | The end-of-test wait for quiet notices has no cycle limit | If a notice stays shown and stopped, the top-level test hangs until the test runner's 900 s time-out, which fails it, and output not yet flushed is lost. |
 | The hold margin between units is 24 ps short of checked | Inputs assume a far flop's clock-to-output delay of 34 ps, while outputs are held only to -10 ps, both from the unit's earliest register clock at BC, so 24 ps of the hold budget between two units is covered by neither unit's check. When the block's tree reaches both units' clock ports together, a path from unit S to unit R has real hold slack of at least R's input hold slack, plus S's earliest register clock less R's, less 24 ps, all at BC (section "Synthesis and layout"). Between the units laid out, this is negative into `gl_data_arr`, whose tree is deeper: -66.4 ps from `gl_ld_pipe` (11.8 + 61.3 - 115.5 - 24) and -61.0 ps from `gl_amo`. Those boundaries are not shown safe unless the block's tree reaches the data array's clock port that much earlier, or hold buffers are added there. The other pairs laid out have +10.7 to +65.3 ps. |
