@@ -397,7 +397,12 @@ These units have no layout that passes on the delivered RTL:
   the layout check of that revision with +11.6 ps of setup at WC and
   +27.6 ps of hold at BC. That revision measured the port delays from the
   first register by name, and its check had no test of the port reference.
-- `gl_coh` and `gl_mshr` small have no finished layout.
+- `gl_mshr` small, on revision 2488bf1, passed clock tree synthesis and
+  global routing with no setup or hold violation to repair. Its detailed
+  routing had 2,912 violations left after the first optimization iteration
+  when the machine's out-of-memory killer ended it at 14.0 GB, beside a CI
+  run.
+- `gl_coh` small has no finished layout.
 - The large `gl_ld_pipe` and `gl_data_arr` were not started for lack of
   time.
 
@@ -801,7 +806,7 @@ Cover points that no test reaches yet are listed with their reasons in
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit (268 s at a load of 12 to 14), and these parts would not fit. Neither copy has a line that meets both snoop kinds (an O line that a SnpUnique invalidates, or an Upgrade from O that it converts) or a SnpUnique while a load miss is open beside another read or fill. Only `make model-state-pipe-full` checks those. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
-| `make pnr` has not passed on the delivered RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints, each laid out on an earlier revision whose unit RTL and constraints are those of the delivered one. `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was stopped in detailed routing for lack of time, and its last finished layout (a7ac6c5, same unit RTL, earlier constraints and check) passed that revision's check. `gl_coh` and `gl_mshr` small have no finished layout, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
+| `make pnr` has not passed on the delivered RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints, each laid out on an earlier revision whose unit RTL and constraints are those of the delivered one. `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was stopped in detailed routing for lack of time, and its last finished layout (a7ac6c5, same unit RTL, earlier constraints and check) passed that revision's check. `gl_mshr` small passed global routing on the delivered RTL, and its detailed routing was ended by the out-of-memory killer at 14.0 GB. `gl_coh` small has no finished layout, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
 | `gl_mshr` alone in the large build misses its unit budget by 31.9 ps | `make synth-unit-mshr-large` times the path from `miss_req_i` to `perm_res_o` at 1,073.5 ps against the 1,041.6 ps that the port budgets leave a path through a unit (section "Units"). The large build as a whole has +160.1 ps on its worst path, so the miss is in the split of the cycle between units, not in the block. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
