@@ -153,12 +153,14 @@ synthesis, `make pnr` the layout of single units, and `make netlist-test`
 and `make netlist-reset` the simulations of either build's netlist
 (below). These need `FLOW_HOME`.
 
-In the last `.ci/run` on a clean clone of revision 54a8475, with an empty
-HOME (8 cores, beside a layout and a top-level test run), lint took 25 s,
-test 706 s with its image builds, elab 14 s, coverage 7 s, formal 48 s and
-mutants 629 s, and `make ci` 1,429 s, about 24 minutes in all. Before the
-start-up code of the top-level images was compiled without optimization,
-one image build alone took over 15 minutes.
+In the last `.ci/run`, on a clean clone of revision 89aceb7 with an empty
+HOME (8 cores, beside a layout on four threads), lint took 36 s, test
+1,005 s with its image builds, elab 18 s, coverage 11 s, formal 54 s and
+mutants 1,000 s, and `make ci` 2,124 s, about 35 minutes in all. That is
+above the half hour that CI aims at. The run before it, on 54a8475 beside a
+layout and a top-level test run, took 1,429 s with 23 fewer tests. Before
+the start-up code of the top-level images was compiled without
+optimization, one image build alone took over 15 minutes.
 
 Tools: Verilator 5.052, slang 11, Yosys with `read_slang`, GNU make, gcc,
 rumur for `make model` and Icarus Verilog 13 for `make netlist-reset`.
@@ -664,12 +666,12 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
 - The figures below are from `make coverage` in the last `.ci/run` on a
   clean clone, over every test of the lists except the known failures and
   the proof harness simulations. `make coverage` prints the figures of each
-  file. That run was on revision 54a8475, with the mends and their tests.
+  file. That run was on revision 89aceb7.
 
   | figure | hit | counted | share | target |
   |---|---|---|---|---|
-  | lines | 1,571 | 1,573 | 99.9% | 90% |
-  | branches | 885 | 890 | 99.4% | 90% |
+  | lines | 1,569 | 1,571 | 99.9% | 90% |
+  | branches | 883 | 888 | 99.4% | 90% |
   | cover points | 79 | 82 | | all, or listed with a reason |
 
 - No random test hits `c_clean_pin_o_invalid` (SnpInvalid on a line pinned
@@ -713,7 +715,7 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
   walker and its mutant from any reset, which the mutant run calls for that
   row. m25, m27 and m30 survived the test first named in their rows and name
   the test that kills them.
-- These are the figures of the last `.ci/run` (revision 54a8475), which
+- These are the figures of the last `.ci/run` (revision 89aceb7), which
   prints "27 killed, 1 proved equivalent, 2 waived" and fails above two
   waived rows. Every row's old text is still in its file, and a row whose
   text is gone fails the run.
@@ -808,6 +810,7 @@ Cover points that no test reaches yet are listed with their reasons in
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
 | `make pnr` has not passed on the delivered RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints, each laid out on an earlier revision whose unit RTL and constraints are those of the delivered one. `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was stopped in detailed routing for lack of time, and its last finished layout (a7ac6c5, same unit RTL, earlier constraints and check) passed that revision's check. `gl_mshr` small passed global routing on the delivered RTL, and its detailed routing was ended by the out-of-memory killer at 14.0 GB. `gl_coh` small has no finished layout, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
 | `gl_mshr` alone in the large build misses its unit budget by 31.9 ps | `make synth-unit-mshr-large` times the path from `miss_req_i` to `perm_res_o` at 1,073.5 ps against the 1,041.6 ps that the port budgets leave a path through a unit (section "Units"). The large build as a whole has +160.1 ps on its worst path, so the miss is in the split of the cycle between units, not in the block. |
+| `make ci` took 35 minutes in its last run, above the half hour it aims at | The run shared the 8 cores with a layout on four threads. Its test and mutant targets took 1,005 s and 1,000 s, against 706 s and 629 s in the run before it, which had 23 fewer tests and ran beside a layout and a top-level test run (section "Build and test"). It was not run again on an idle machine, so how much of the time is load is not known. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
 | A woken store or atomic has no cycle bound when every MSHR is busy | The install grants the waiting store or atomic, so it sends at most one ReadUnique or Upgrade. When the hand-over Upgrade of a fill in S gets MissRetry, the target asks again later, bounded only by the hold of load misses in the MSHRs. A home that grants S to every ReadUnique makes a store retry without limit, which is a protocol error of the home. |
 | The longest waits at a data bank are argued, not proved | The bounds of the state pipe chapter, section "Line locks", are checked by assertions in every test. The unit tests reach 5 of the 6 refused asks of a replay and 7 of the 10 cycles of an S1 read. |
