@@ -344,9 +344,10 @@ with the netlist simulations below and top-level image builds.
   cycle and MSHRs whose txn has a CompAck held for its install are passed
   over. It has 1,073.5 ps of logic between two unit ports, against the
   1,041.6 ps (40% of the cycle) that a unit's port budgets leave such a
-  path. In the block this path starts at a load pipe's S2 register and ends
-  in the store buffer, and no path of the large build has less than
-  +160.1 ps. Its worst path between registers has +900.3 ps.
+  path. In the block the path runs from a load pipe's S2 register through
+  the MSHRs into the state pipe's T2 result, and no path of the large build
+  has less than +160.1 ps. The unit's worst path between registers has
+  +900.3 ps.
 - `gl_coh` alone in the large build has +105.2 ps on a path from
   `lock_line_i` to `sh_rd_set_o`, 936 ps of logic between two unit ports.
   In the block that path starts at the store buffer's lock registers and is
