@@ -555,9 +555,9 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
   the cache for good, atomics behind a pending store, stores and loads after
   a failed fill, snoops on many owed lines, and flits that the protocol makes
   errors. Each counts that it reached its case, and each fails on the RTL of
-  revision 37988a9, before these cases were mended. The reference model holds stores, loads and atomics to
-  the fill error bounds of the interface chapter, section "Committed
-  stores".
+  revision 37988a9, before these cases were mended. The reference model
+  holds stores, loads and atomics to the fill error bounds of the interface
+  chapter, section "Committed stores".
 - `top_*_owed_link_drop` and `top_*_owed_cache_reset` drop the home's link
   acknowledge, or reset the cache, while snoops owe data. After a drop every
   SnpResp and SnpData must arrive exactly once after the new handshake, and
@@ -676,7 +676,8 @@ compiled at `-O0`. The simulations themselves took 7.6 s (small) and 11.6 s
   | cover points | 79 | 82 | | all, or listed with a reason |
 
 - No random test hits `c_clean_pin_o_invalid` (SnpInvalid on a line pinned
-  by a WriteClean in O). `top_*_clean_pin_o_invalid` in `dv/cover/tests.list` reaches it
+  by a WriteClean in O). `top_*_clean_pin_o_invalid` in `dv/cover/tests.list`
+  reaches it
   with a home that keeps every rule: the home takes a peer's Upgrade before
   the WriteClean, so the SnpInvalid meets the pinned line, and then answers
   the WriteClean with WbStale.
