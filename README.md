@@ -379,15 +379,20 @@ RTL, the SDC, the flow settings and `scripts/pnr_check.py` are those of
 | `gl_data_arr` | small | 2454e7a | 12,807 | 175.9 x 175.9 | 0 | 0 | +293.8 / +690.2 | +81.5 / +11.8 | +1578.3 / +1707.0 | +66.6 / +30.2 | 115.5 | 1,979 | passes |
 | `gl_amo` | small | 499c5ea | 4,744 | 40.6 x 40.6 | 0 | 0 | +616.7 / +848.3 | +52.6 / +38.4 | +1494.9 / +1677.6 | +33.8 / +31.7 | 66.7 | 973 | passes |
 | `gl_fab` | small | 1b48a8f | 17,099 | 78.5 x 78.5 | 0 | 0 | +477.8 / +776.6 | +26.9 / +23.7 | +1453.5 / +1648.6 | +21.0 / +21.9 | 91.7 | 1,665 | passes |
+| `gl_mshr` | small | 2488bf1 | 40,893 | 116.0 x 116.0 | 0 | 0 | +57.1 / +591.4 | +10.7 / +16.6 | +1354.2 / +1586.1 | +15.2 / +18.9 | 125.5 | 7,170 | passes |
 
 `gl_amo` ran with two cores, beside the `gl_st_buf` layout and both builds'
-synthesis, and `gl_fab` with three, beside a CI run.
+synthesis, and `gl_fab` with three, beside a CI run. The out-of-memory
+killer ended the first detailed routing of `gl_mshr` at 14.0 GB beside a CI
+run, and its time adds the resumed run from global routing (3,358 s and
+3,812 s).
 
 The worst hold slack from a data input at BC, on which the margin between
 units is built (section "Synthesis and layout"), is +35.1 ps in
-`gl_ld_pipe`, +11.8 ps in `gl_data_arr`, +40.1 ps in `gl_amo` and +23.7 ps
-in `gl_fab`. The fabric port's neighbours, `gl_mshr` and `gl_coh`, have no
-layout, so no margin is worked out for its boundaries.
+`gl_ld_pipe`, +11.8 ps in `gl_data_arr`, +40.1 ps in `gl_amo`, +23.7 ps
+in `gl_fab` and +16.6 ps in `gl_mshr`. The state pipe and the store buffer
+have no layout on these constraints, so no margin is worked out for their
+boundaries.
 
 These units have no layout that passes on the delivered RTL:
 
@@ -400,11 +405,6 @@ These units have no layout that passes on the delivered RTL:
   the layout check of that revision with +11.6 ps of setup at WC and
   +27.6 ps of hold at BC. That revision measured the port delays from the
   first register by name, and its check had no test of the port reference.
-- `gl_mshr` small, on revision 2488bf1, passed clock tree synthesis and
-  global routing with no setup or hold violation to repair. Its detailed
-  routing had 2,912 violations left after the first optimization iteration
-  when the machine's out-of-memory killer ended it at 14.0 GB, beside a CI
-  run.
 - `gl_coh` small has no finished layout.
 - The large `gl_ld_pipe` and `gl_data_arr` were not started for lack of
   time.
@@ -810,7 +810,7 @@ Cover points that no test reaches yet are listed with their reasons in
 | The MSHR formal proof is bounded at 7 cycles | Induction does not close: k-induction at depths 1 and 2, in the clocked and the immediate form, and `abc pdr` were tried (`formal/README.rst`), and 8 cycles do not finish in 10 minutes. Simulation of the same properties runs in `make test`. |
 | The state pipe model leaves out the turn of the lowest sources, CBOs, WriteClean, the flush walker, the store buffer's lock slot reservation and a MissRetry of the hand-over Upgrade | `make model` runs two copies of the model, which must finish within its 300 s limit (268 s at a load of 12 to 14), and these parts would not fit. Neither copy has a line that meets both snoop kinds (an O line that a SnpUnique invalidates, or an Upgrade from O that it converts) or a SnpUnique while a load miss is open beside another read or fill. Only `make model-state-pipe-full` checks those. With one open snoop at most one line owes data, so the oldest-first order of owed lines is in the model but not exercised. `model/README.rst` lists what each run covers. |
 | The protocol model's liveness pass is not run at three caches and two lines | `make model-protocol3` checks the safety invariants and deadlock freedom (19,863,659 states, 5,107 s of search on two threads). Its liveness pass does not finish there, and `make model` runs two caches. |
-| `make pnr` has not passed on the delivered RTL | Of `PNR_UNITS`, `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints, each laid out on an earlier revision whose unit RTL and constraints are those of the delivered one. `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was stopped in detailed routing for lack of time, and its last finished layout (a7ac6c5, same unit RTL, earlier constraints and check) passed that revision's check. `gl_mshr` small passed global routing on the delivered RTL, and its detailed routing was ended by the out-of-memory killer at 14.0 GB. `gl_coh` small has no finished layout, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
+| `make pnr` has not passed on the delivered RTL | Of `PNR_UNITS`, `gl_mshr` small passes on the delivered RTL, and `gl_ld_pipe`, `gl_data_arr`, `gl_amo` and `gl_fab` small pass with the current constraints, each laid out on an earlier revision whose unit RTL and constraints are those of the delivered one. `gl_tag_arr` small passed clock tree synthesis and global routing, and the machine's out-of-memory killer ended its detailed routing twice, above 16 GB. `gl_st_buf` small was stopped in detailed routing for lack of time, and its last finished layout (a7ac6c5, same unit RTL, earlier constraints and check) passed that revision's check. `gl_coh` small has no finished layout, and the large `gl_ld_pipe` and `gl_data_arr` were not laid out for lack of time. The large `gl_st_buf`, `gl_tag_arr`, `gl_mshr` and `gl_coh` are not laid out because of their size. |
 | `gl_mshr` alone in the large build misses its unit budget by 31.9 ps | `make synth-unit-mshr-large` times the path from `miss_req_i` to `perm_res_o` at 1,073.5 ps against the 1,041.6 ps that the port budgets leave a path through a unit (section "Units"). The large build as a whole has +160.1 ps on its worst path, so the miss is in the split of the cycle between units, not in the block. |
 | `make ci` took 35 minutes in its last run, above the half hour it aims at | The run shared the 8 cores with a layout on four threads. Its test and mutant targets took 1,005 s and 1,000 s, against 706 s and 629 s in the run before it, which had 23 fewer tests and ran beside a layout and a top-level test run (section "Build and test"). It was not run again on an idle machine, so how much of the time is load is not known. |
 | The snoop budget does not bound snoops already queued on SNP in | The state pipe chapter's budget gives 15 cycles after a lock and `LR_HOLD` + 19 after a hold window and its SC, which is why `LR_HOLD` is limited to 12. Snoops queued ahead of a snoop add their own T0 cycles. The longest answer in any test is in the measured results. |
@@ -832,4 +832,4 @@ Cover points that no test reaches yet are listed with their reasons in
 | The exact notice balance per line is checked in the kill and notice tests only | `top_*_kill_snoops`, `top_*_kill_notice_*` and `top_*_kill_read_count` require exactly one notice for every granted copy of a line. The other top-level tests match replacement and maintenance notices to each line's Evicts and WriteBacks exactly only in runs without a reset or an all-lines notice, and otherwise only bound them from above. Snoop notices are bounded in total by the snoops that took a line. |
 | The home model sends no snoop while its link is down | After the home drops its acknowledge it still lists the cache as a holder, so `top_*_owed_link_drop` keeps the peers from asking for lines during the drop. |
 | The end-of-test wait for quiet notices has no cycle limit | If a notice stays shown and stopped, the top-level test hangs until the test runner's 900 s time-out, which fails it, and output not yet flushed is lost. |
-| The hold margin between units is 24 ps short of checked | Inputs assume a far flop's clock-to-output delay of 34 ps, while outputs are held only to -10 ps, both from the unit's earliest register clock at BC, so 24 ps of the hold budget between two units is covered by neither unit's check. When the block's tree reaches both units' clock ports together, a path from unit S to unit R has real hold slack of at least R's input hold slack, plus S's earliest register clock less R's, less 24 ps, all at BC (section "Synthesis and layout"). Between the units laid out, this is negative into `gl_data_arr`, whose tree is deeper: -66.4 ps from `gl_ld_pipe` (11.8 + 61.3 - 115.5 - 24) and -61.0 ps from `gl_amo`. Those boundaries are not shown safe unless the block's tree reaches the data array's clock port that much earlier, or hold buffers are added there. The other pairs laid out have +10.7 to +65.3 ps. |
+| The hold margin between units is 24 ps short of checked | Inputs assume a far flop's clock-to-output delay of 34 ps, while outputs are held only to -10 ps, both from the unit's earliest register clock at BC, so 24 ps of the hold budget between two units is covered by neither unit's check. When the block's tree reaches both units' clock ports together, a path from unit S to unit R has real hold slack of at least R's input hold slack, plus S's earliest register clock less R's, less 24 ps, all at BC (section "Synthesis and layout"). Between the units laid out, this is negative into the two whose trees are deeper: into `gl_data_arr`, -66.4 ps from `gl_ld_pipe` (11.8 + 61.3 - 115.5 - 24) and -61.0 ps from `gl_amo`, and into `gl_mshr`, -71.6 ps from `gl_ld_pipe` (16.6 + 61.3 - 125.5 - 24) and -41.2 ps from `gl_fab`. Those boundaries are not shown safe unless the block's tree reaches those units' clock ports that much earlier, or hold buffers are added there. The other pairs laid out have +10.7 to +75.3 ps. |

@@ -15,6 +15,7 @@ extracted parasitics. Time is the flow's wall clock, without the report.
 | `gl_st_buf` | small | 1a6db7d | | | | | | | | | | | not finished |
 | `gl_fab` | small | 1b48a8f | 17,099 | 78.5 x 78.5 | 0 | 0 | +477.8 / +776.6 | +26.9 / +23.7 | +1453.5 / +1648.6 | +21.0 / +21.9 | 91.7 | 1,665 | passes |
 | `gl_mshr` | small | 2488bf1 | | 116.0 x 116.0 | | | | | | | | 3,358 | not finished |
+| `gl_mshr` | small | 2488bf1 | 40,893 | 116.0 x 116.0 | 0 | 0 | +57.1 / +591.4 | +10.7 / +16.6 | +1354.2 / +1586.1 | +15.2 / +18.9 | 125.5 | 7,170 | passes |
 
 Notes
 - `gl_ld_pipe` small: the pin chosen after clock tree synthesis was 2.8 ps
@@ -42,10 +43,14 @@ Notes
   reference and no earliest register column.
 - Worst hold slack from a data input at BC, from each passing unit's
   report: +35.1 ps (`gl_ld_pipe`), +11.8 ps (`gl_data_arr`), +40.1 ps
-  (`gl_amo`) and +23.7 ps (`gl_fab`).
+  (`gl_amo`), +23.7 ps (`gl_fab`) and +16.6 ps (`gl_mshr`).
 - `gl_mshr` small on 2488bf1: floorplan at 40% utilization, placement,
   clock tree synthesis and global routing passed, each with no setup or
   hold violation to repair. Detailed routing left 15,338 violations after
   its first pass and 2,912 after the first optimization iteration, and the
   kernel's out-of-memory killer ended it in the second iteration at 14.0 GB
   with four threads, beside a CI run. The time is the whole flow up to then.
+  Resumed from global routing with four threads, first beside the rest of
+  that CI run and then alone, detailed routing went from 15,338 violations
+  to none, and the layout passes. Its time is both parts together (3,358 s
+  and 3,812 s).
