@@ -368,8 +368,9 @@ of the small build and `gl_ld_pipe` and `gl_data_arr` of the large build.
 
 The figures come from `make pnr-unit-<unit>-<build> PNR_CORES=4`, run one
 at a time on the shared 8-core machine unless noted. `syn/layout_runs.md`
-records every attempt. The delivered RTL is revision 2488bf1. The units
-below were laid out on earlier revisions. In each of them the unit's own
+records every attempt. The delivered RTL is revision 2488bf1, on which
+`gl_mshr` was laid out. The other units below were laid out on earlier
+revisions. In each of them the unit's own
 RTL, the SDC, the flow settings and `scripts/pnr_check.py` are those of
 2488bf1, and the RTL that changed since lies outside the unit.
 
