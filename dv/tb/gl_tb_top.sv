@@ -581,17 +581,24 @@ module gl_tb_top
 
   // A replaced line's notice can leave before a reset that clears its Evict, so the notices
   // still without an Evict at each reset are allowed for.
-  int unsigned lost_leaves[logic [LineW-1:0]];
+  typedef int unsigned line_count_t[logic [LineW-1:0]];
+  line_count_t lost_leaves;
   bit          reset_seen_q;
+
+  // replacement and maintenance notices per line
+  function automatic line_count_t leave_notices();
+    line_count_t counts = replace_notices;
+    foreach (maint_notices[line]) begin
+      if (!counts.exists(line)) counts[line] = 0;
+      counts[line] += maint_notices[line];
+    end
+    return counts;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n && !reset_seen_q) begin
-      int unsigned waiting[logic [LineW-1:0]];
-      foreach (replace_notices[line]) waiting[line] = replace_notices[line];
-      foreach (maint_notices[line]) begin
-        if (!waiting.exists(line)) waiting[line] = 0;
-        waiting[line] += maint_notices[line];
-      end
+      line_count_t waiting;
+      waiting = leave_notices();
       foreach (waiting[line]) begin
         int unsigned sent = u_home.evicted.exists(line) ? u_home.evicted[line] : 0;
         int unsigned lost = lost_leaves.exists(line) ? lost_leaves[line] : 0;
@@ -605,12 +612,7 @@ module gl_tb_top
   function automatic void check_notices();
     bool_exact : begin
       bit exact = !all_lines_seen && u_home.teardowns == 0;
-      int unsigned left_notices[logic [LineW-1:0]];
-      foreach (replace_notices[line]) left_notices[line] = replace_notices[line];
-      foreach (maint_notices[line]) begin
-        if (!left_notices.exists(line)) left_notices[line] = 0;
-        left_notices[line] += maint_notices[line];
-      end
+      line_count_t left_notices = leave_notices();
       foreach (left_notices[line]) begin
         int unsigned sent = u_home.evicted.exists(line) ? u_home.evicted[line] : 0;
         if (lost_leaves.exists(line)) sent += lost_leaves[line];
